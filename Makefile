@@ -1,0 +1,75 @@
+SHELL := /bin/bash
+BUILD ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+SEED ?= 1
+JOBS ?= 4
+export TMPDIR := /tmp
+
+TOP := tcn_hdr_top
+SIM_F := rtl/tcn_hdr_sim.f
+SYN_F := rtl/tcn_hdr_syn.f
+ASAP7_V := $(FLOW_HOME)/platforms/asap7/verilog
+SYN_LIBS := $(wildcard $(ASAP7_V)/fakeram7_2048x39.v $(ASAP7_V)/fakeram7_256x32.v \
+  $(ASAP7_V)/fakeregfile_128x64.v) $(ASAP7_V)/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+
+VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -j $(JOBS)
+
+UNIT_TESTS :=
+
+# $(1) test name, $(2) testbench top, $(3) file list
+define UNIT_TB
+.PHONY: test-$(1) build-$(1)
+build-$(1):
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module $(2) -f $(3) --Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+test-$(1): build-$(1)
+	$(BUILD)/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+UNIT_TESTS += $(1)
+endef
+
+include $(wildcard dv/unit/*/unit.mk)
+
+.PHONY: all lint lint-sim lint-syn elab test build-top test-top mutants mutants-draw model-test
+
+all: lint test elab
+
+# lint
+lint: lint-sim lint-syn
+
+lint-sim:
+	$(VERILATOR) --lint-only -Wall rtl/tcn_lint.vlt -f $(SIM_F) --top-module $(TOP)
+	$(SLANG) -q -f $(SIM_F) --top $(TOP)
+
+lint-syn:
+	$(VERILATOR) --lint-only -Wall rtl/tcn_lint.vlt -f $(SYN_F) $(addprefix -v ,$(SYN_LIBS)) --top-module $(TOP)
+	$(SLANG) -q -f $(SYN_F) $(addprefix -v ,$(SYN_LIBS)) --top $(TOP)
+
+# elaboration checks
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# tests
+build-top:
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_top -f $(SIM_F) -f dv/tb/tb.f --Mdir $(BUILD)/top -o Vtb_top > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; exit 1)
+
+model-test:
+	$(PYTHON) dv/model/test_model.py
+
+test:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS)
+
+test-top: build-top
+	$(PYTHON) scripts/run_tests.py --only top --jobs $(JOBS)
+
+# mutants
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

@@ -1,0 +1,126 @@
+Tacna-HDR microarchitecture
+===========================
+
+The block is split into units that talk only through valid-ready channels and
+a few pulses from the job controller. Every channel follows the same rule: a
+transfer happens in a cycle where valid and ready are both high, and once
+valid is high the payload and valid hold until the transfer. Shared types and
+sizes live in ``tcn_pkg``.
+
+.. code-block:: text
+
+   s_axis --> tcn_ingress --(write bursts)--------------------------+
+                   ^                                                v
+   APB <--> tcn_job_ctrl --(job, start, halt, flush)---------> tcn_out_write --> AW/W/B
+   irq <--'        ^                                                ^   ^
+                   | done, pending, errors                          |   | stats
+   AR/R <--> tcn_tile_fetch --(tile, windows)--> tcn_merge --(rect, pixels)
+                   ^
+                   +-- estimator ports (vectors and pyramid reads)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Role
+   * - ``tcn_job_ctrl``
+     - APB registers, descriptor staging and validation, layout derivation, the four-entry queue, ingest and merge shadow sets, completion, interrupts, error capture and the halt sequence.
+   * - ``tcn_ingress``
+     - Stream parsing, exposure match, faults and padding, defect replacement, black level and pedestal, raw packing, the gray pyramid, and the write bursts for all of them.
+   * - ``tcn_tile_fetch``
+     - Tile sequencing, the AXI read master with its ID pool and reorder buffer, beat-granular reuse of window rows, edge replication, and window delivery to the merge. It also serves the estimator's reads.
+   * - ``tcn_merge``
+     - Window buffers, exposure scaling, the 3x3 difference, the noise-model weight, clip rules, the double-buffered accumulator, the normalizer and the tile statistics.
+   * - ``tcn_out_write``
+     - The AXI write master with its ID pool, arbitration between ingress, output and statistics, output packing, and per-job write accounting.
+
+Job controller channels
+-----------------------
+
+``jc_in_start`` pulses for one cycle when the ingest stage starts a job, with
+``jc_in_job`` (``tcn_job_t``: queue tag, descriptor and derived layout)
+valid from that cycle until the next start. It is issued only while
+``in_jc_ready`` is high. Ingress keeps its own copy of whatever its pipeline
+tail still needs, because the next start can follow ``in_jc_last`` at once.
+
+Ingress pulses ``in_jc_last`` in the cycle where the last beat of the job's
+last frame (or the last padded beat) is taken, which frees the ingest stage.
+It pulses ``in_jc_written`` with ``in_jc_written_tag`` when every write
+request of that job has been handed to the write master, no earlier than the
+cycle after the last request handshake. ``in_jc_events`` carries one-cycle
+pulses of frame errors, sequence errors and dropped frames, which always
+concern the job currently ingesting.
+
+``ow_jc_pending[t]`` is high while any ingress write with tag ``t`` has been
+accepted by the write master and has not had its response. The merge of job
+``t`` may start once ``in_jc_written`` has been seen for it and
+``ow_jc_pending[t]`` is low.
+
+``jc_mg_start`` pulses when the merge stage starts a job, with ``jc_mg_job``
+valid from that cycle until the next start. ``ow_jc_done`` pulses once the
+last output rectangle and, with statistics on, the last statistics record of
+that job have their responses.
+
+``jc_all_halt`` is high during a halt. The masters then issue no new AR or
+AW, clients stop offering new bursts, the read master discards returning data
+and the write master completes owed W beats with zero strobes. Each unit
+raises its ``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
+pulses once every unit is idle and returns every unit to its reset state,
+except for configuration and counters held by the job controller. Errors
+arrive as ``*_jc_err_valid`` pulses with a ``tcn_axi_err_t``; stray responses
+as ``*_jc_proto_err`` pulses.
+
+Write clients
+-------------
+
+A client offers a burst on ``*_ow_req`` (``tcn_wreq_t``: 16-byte aligned
+address, beats minus one, tag) only when all its beats are buffered. After the
+request handshake the client presents the beats on ``*_ow_dat`` without a gap
+until ``last``. The client never offers a burst that crosses a 4 KB boundary
+or has more than 16 beats. Ingress is the only external client; output
+rectangles and statistics are formed inside the writer.
+
+Fetch to merge
+--------------
+
+For every tile the fetcher sends one ``tcn_tile_t`` on the tile channel and
+then, on the window channel, one 36 x 36 window per frame: the reference
+first, then the alternates in ascending frame index. A window is 36 rows of 5
+beats; beat ``b`` of a row holds columns ``8b`` to ``8b + 7`` of the window
+in ``px[0]`` to ``px[7]``, and columns 36 to 39 of the fifth beat are zero.
+Window column 0 is frame column ``32 * col - 2 + dx``. Every pixel is a stored
+12-bit value with edges already replicated. ``last`` marks a window's final
+beat and ``frame`` names its frame. The tile header may run ahead of its
+windows by any number of tiles that the merge is willing to accept.
+
+Merge to writer
+---------------
+
+For every tile the merge sends a ``tcn_rect_t`` (``x = 32 * col``,
+``y = 32 * row``, the tile's width and height, ``last`` on the job's last
+tile) and then the tile's pixels in raster order, two per beat, with
+``last`` on the rectangle's final beat. The denoiser will sit on this path
+and send rectangles of up to 40 x 36 with ``x`` a multiple of 8, so the
+writer accepts any such rectangle. With ``STATS`` set the merge sends one
+``tcn_stats_t`` per tile, after the tile's rectangle header.
+
+Estimator ports
+---------------
+
+The fetcher takes one vector set per tile on ``me_tf_vec`` (reference entry
+zero) when ``ALIGN`` is set, and serves pyramid reads on ``me_tf_rd_req``
+with data returned on ``tf_me_rd_dat`` in request order. The top ties these
+ports off until the estimator lands.
+
+Storage
+-------
+
+RAMs sit behind ``tcn_sram_1p`` and ``tcn_sram_1r1w``, whose simulation
+models are in ``rtl/lib/sim`` and whose ASAP7 variants, mapping arrays over
+4,096 bits to the platform's macros, are in ``rtl/lib/asap7``. Read data
+appears one cycle after the read request and is registered before any
+arithmetic. Clock gates sit behind ``tcn_clock_gate``.

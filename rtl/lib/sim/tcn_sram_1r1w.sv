@@ -1,0 +1,30 @@
+module tcn_sram_1r1w #(
+  parameter int unsigned DEPTH = 256,
+  parameter int unsigned WIDTH = 32,
+  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic             clk_i,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] waddr_i,
+  input  logic [WIDTH-1:0] wdata_i,
+  input  logic             re_i,
+  input  logic [AddrW-1:0] raddr_i,
+  output logic [WIDTH-1:0] rdata_o
+);
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      mem_q[waddr_i] <= wdata_i;
+    end
+  end
+
+  // a read of the address being written returns the old word
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_o <= mem_q[raddr_i];
+    end
+  end
+
+endmodule
