@@ -709,7 +709,7 @@ the 9 taps are the pixel and its same-color neighbors at offsets of 0 and
    * - ``R``
      - ``RECIP[i] = floor(2^25 / (513 + 2 i) + 1/2)``, 16 bits
    * - ``sq``, ``qm``
-     - ``sq = max(0, msb(q) - 15)``, ``qm = q >> sq``
+     - ``sq = msb(q) - 15`` (signed, -15 to 16); ``qm = q >> sq``, or ``q << -sq`` when ``sq`` is negative, so ``qm`` has its leading one at bit 15
    * - ``p1``
      - ``(qm * R) >> 16``
    * - ``p2``

@@ -1,0 +1,9 @@
+rtl/pkg/tcn_pkg.sv
+rtl/lib/tcn_fifo.sv
+rtl/lib/tcn_recip_table.sv
+rtl/lib/sim/tcn_sram_1p.sv
+rtl/lib/sim/tcn_sram_1r1w.sv
+rtl/lib/sim/tcn_clock_gate.sv
+rtl/merge/tcn_merge_pkg.sv
+rtl/merge/tcn_merge_normalize.sv
+dv/unit/normalizer/tb_normalizer.sv

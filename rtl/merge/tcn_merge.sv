@@ -1,0 +1,344 @@
+module tcn_merge
+  import tcn_pkg::*;
+  import tcn_merge_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          jc_mg_start_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the merge keeps only its own descriptor fields
+    input  tcn_job_t      jc_mg_job_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          jc_all_flush_i,
+    output logic          mg_jc_idle_o,
+    input  logic          tf_mg_tile_valid_i,
+    output logic          mg_tf_tile_ready_o,
+    input  tcn_tile_t     tf_mg_tile_i,
+    input  logic          tf_mg_win_valid_i,
+    output logic          mg_tf_win_ready_o,
+    input  tcn_win_beat_t tf_mg_win_i,
+    output logic          mg_dn_rect_valid_o,
+    input  logic          dn_mg_rect_ready_i,
+    output tcn_rect_t     mg_dn_rect_o,
+    output logic          mg_dn_px_valid_o,
+    input  logic          dn_mg_px_ready_i,
+    output tcn_px_beat_t  mg_dn_px_o,
+    output logic          mg_ow_stats_valid_o,
+    input  logic          ow_mg_stats_ready_i,
+    output tcn_stats_t    mg_ow_stats_o
+);
+
+  logic flush;
+
+  assign flush = jc_all_flush_i;
+
+  // job settings
+  tcn_desc_t desc_q;
+  logic configure_q;
+  logic [FRAME_W-1:0] best_frame_q;
+  logic [FRAME_W-1:0] best_frame;
+  logic burst;
+
+  always_ff @(posedge clk_i) begin
+    if (jc_mg_start_i) begin
+      desc_q <= jc_mg_job_i.desc;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      configure_q <= 1'b0;
+    end else begin
+      configure_q <= jc_mg_start_i;
+    end
+  end
+
+  // fallback frame has the largest gain, ties go to the reference, then the lower index
+  always_comb begin
+    best_frame = desc_q.ref_index;
+    for (int f = 0; f < MAX_FRAMES; f++) begin
+      if ((f < int'(desc_q.frames)) && (desc_q.frame[f].gain > desc_q.frame[best_frame].gain)) begin
+        best_frame = FRAME_W'(f);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (configure_q) begin
+      best_frame_q <= best_frame;
+    end
+  end
+
+  assign burst = (desc_q.mode == MODE_BURST);
+
+  // tile headers
+  logic tile_valid;
+  logic tile_ready;
+  tcn_tile_t tile;
+  logic [1:0] tile_count;
+
+  tcn_fifo #(
+      .T    (tcn_tile_t),
+      .DEPTH(2)
+  ) u_tile_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (tf_mg_tile_valid_i),
+      .in_ready_o (mg_tf_tile_ready_o),
+      .in_data_i  (tf_mg_tile_i),
+      .out_valid_o(tile_valid),
+      .out_ready_i(tile_ready),
+      .out_data_o (tile),
+      .count_o    (tile_count)
+  );
+
+  // window buffers
+  logic [SLOTS-1:0] ref_full;
+  logic [SLOTS-1:0] alt_full;
+  logic loading;
+  logic ref_release;
+  logic ref_release_slot;
+  logic alt_release;
+  logic alt_release_slot;
+  logic read;
+  logic read_ref_slot;
+  logic read_alt_slot;
+  logic [TILE_Y_W-1:0] read_row;
+  logic [TILE_PAIR_W-1:0] read_pair;
+  logic [TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] ref_taps;
+  logic [TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] alt_taps;
+
+  tcn_merge_window u_window (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .frames_i          (desc_q.frames),
+      .win_valid_i       (tf_mg_win_valid_i),
+      .win_ready_o       (mg_tf_win_ready_o),
+      .win_i             (tf_mg_win_i),
+      .ref_full_o        (ref_full),
+      .alt_full_o        (alt_full),
+      .loading_o         (loading),
+      .ref_release_i     (ref_release),
+      .ref_release_slot_i(ref_release_slot),
+      .alt_release_i     (alt_release),
+      .alt_release_slot_i(alt_release_slot),
+      .read_i            (read),
+      .read_ref_slot_i   (read_ref_slot),
+      .read_alt_slot_i   (read_alt_slot),
+      .read_row_i        (read_row),
+      .read_pair_i       (read_pair),
+      .ref_taps_o        (ref_taps),
+      .alt_taps_o        (alt_taps)
+  );
+
+  // pass sequencing
+  logic tile_done;
+  logic tile_done_half;
+  logic [HALVES-1:0] drain_pending;
+  logic drain_reading;
+  logic drain_half;
+  logic [ACC_ADDR_W-1:0] drain_next_addr;
+  tcn_tile_t [HALVES-1:0] half_tile;
+  tcn_merge_item_t issue_item;
+  logic pass_idle;
+
+  tcn_merge_pass u_pass (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .frames_i          (desc_q.frames),
+      .ref_index_i       (desc_q.ref_index),
+      .best_frame_i      (best_frame_q),
+      .tile_valid_i      (tile_valid),
+      .tile_ready_o      (tile_ready),
+      .tile_i            (tile),
+      .ref_full_i        (ref_full),
+      .alt_full_i        (alt_full),
+      .ref_release_o     (ref_release),
+      .ref_release_slot_o(ref_release_slot),
+      .alt_release_o     (alt_release),
+      .alt_release_slot_o(alt_release_slot),
+      .read_o            (read),
+      .read_ref_slot_o   (read_ref_slot),
+      .read_alt_slot_o   (read_alt_slot),
+      .read_row_o        (read_row),
+      .read_pair_o       (read_pair),
+      .tile_done_i       (tile_done),
+      .tile_done_half_i  (tile_done_half),
+      .drain_pending_i   (drain_pending),
+      .drain_reading_i   (drain_reading),
+      .drain_half_i      (drain_half),
+      .drain_next_addr_i (drain_next_addr),
+      .half_tile_o       (half_tile),
+      .item_o            (issue_item),
+      .idle_o            (pass_idle)
+  );
+
+  // item fields beside the window read and the weight pipeline
+  tcn_merge_item_t item_q[1:ISSUE_LATENCY];
+  logic [ISSUE_LATENCY:1] item_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= '0;
+    end else if (flush) begin
+      item_valid_q <= '0;
+    end else begin
+      item_valid_q <= {item_valid_q[ISSUE_LATENCY-1:1], issue_item.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_item.valid) begin
+      item_q[1] <= issue_item;
+    end
+  end
+
+  for (genvar s = 2; s <= ISSUE_LATENCY; s++) begin : gen_item_delay
+    always_ff @(posedge clk_i) begin
+      if (item_valid_q[s-1]) begin
+        item_q[s] <= item_q[s-1];
+      end
+    end
+  end
+
+  // weights, one lane per pixel of the pair
+  // verilator lint_off UNUSEDSIGNAL
+  // lane valids are compared with the item valid by the checker
+  logic [LANES-1:0] lane_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [LANES-1:0][WEIGHT_W-1:0] alt_weight;
+  logic [LANES-1:0] ref_clipped;
+  tcn_contrib_t [LANES-1:0] contrib;
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_lane
+    tcn_taps_t lane_ref_taps;
+    tcn_taps_t lane_alt_taps;
+
+    always_comb begin
+      for (int j = 0; j < TAP_ROWS; j++) begin
+        for (int k = 0; k < TAP_PAIRS; k++) begin
+          lane_ref_taps[j*TAP_PAIRS+k] = ref_taps[j][k][l*PIX_W+:PIX_W];
+          lane_alt_taps[j*TAP_PAIRS+k] = alt_taps[j][k][l*PIX_W+:PIX_W];
+        end
+      end
+    end
+
+    tcn_merge_weight u_weight (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (flush),
+        .desc_i       (desc_q),
+        .burst_i      (burst),
+        .valid_i      (item_valid_q[WINDOW_LATENCY]),
+        .frame_i      (item_q[WINDOW_LATENCY].frame),
+        .channel_i    ({item_q[WINDOW_LATENCY].row_odd, l[0]}),
+        .first_pass_i (item_q[WINDOW_LATENCY].first_pass),
+        .ref_best_i   (item_q[WINDOW_LATENCY].ref_best),
+        .alt_best_i   (item_q[WINDOW_LATENCY].alt_best),
+        .ref_taps_i   (lane_ref_taps),
+        .alt_taps_i   (lane_alt_taps),
+        .valid_o      (lane_valid[l]),
+        .alt_weight_o (alt_weight[l]),
+        .ref_clipped_o(ref_clipped[l]),
+        .contrib_o    (contrib[l])
+    );
+  end
+
+  // accumulation
+  logic accum_busy;
+  logic drain_read;
+  logic [ACC_ADDR_W-1:0] drain_read_addr;
+  tcn_acc_word_t drain_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the item arrives whole, a few of its fields serve the weights only
+  tcn_merge_item_t done_item;
+  // verilator lint_on UNUSEDSIGNAL
+  logic done_valid;
+
+  assign done_item  = item_q[ISSUE_LATENCY];
+  assign done_valid = item_valid_q[ISSUE_LATENCY];
+
+  tcn_merge_accum u_accum (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .valid_i         (done_valid),
+      .half_i          (done_item.half),
+      .addr_i          (done_item.addr),
+      .first_pass_i    (done_item.first_pass),
+      .tile_last_i     (done_item.tile_last_item),
+      .contrib_i       (contrib),
+      .tile_done_o     (tile_done),
+      .tile_done_half_o(tile_done_half),
+      .busy_o          (accum_busy),
+      .drain_read_i    (drain_read),
+      .drain_half_i    (drain_half),
+      .drain_addr_i    (drain_read_addr),
+      .drain_data_o    (drain_data)
+  );
+
+  // tile statistics
+  logic stats_free;
+  logic stats_capture;
+  tcn_tile_t drain_tile;
+
+  tcn_merge_stats u_stats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .frames_i      (desc_q.frames),
+      .ref_index_i   (desc_q.ref_index),
+      .valid_i       (done_valid),
+      .half_i        (done_item.half),
+      .pass_i        (done_item.pass),
+      .first_pass_i  (done_item.first_pass),
+      .first_item_i  (done_item.first_item),
+      .alt_weight_i  (alt_weight),
+      .ref_clipped_i (ref_clipped),
+      .free_o        (stats_free),
+      .capture_i     (stats_capture),
+      .capture_half_i(drain_half),
+      .capture_tile_i(drain_tile),
+      .stats_valid_o (mg_ow_stats_valid_o),
+      .stats_ready_i (ow_mg_stats_ready_i),
+      .stats_o       (mg_ow_stats_o)
+  );
+
+  // normalization and output
+  logic drain_idle;
+
+  tcn_merge_drain u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .stats_en_i      (desc_q.en.stats),
+      .tile_done_i     (tile_done),
+      .tile_done_half_i(tile_done_half),
+      .half_tile_i     (half_tile),
+      .pending_o       (drain_pending),
+      .reading_o       (drain_reading),
+      .half_o          (drain_half),
+      .next_addr_o     (drain_next_addr),
+      .read_o          (drain_read),
+      .read_addr_o     (drain_read_addr),
+      .read_data_i     (drain_data),
+      .stats_free_i    (stats_free),
+      .stats_capture_o (stats_capture),
+      .tile_o          (drain_tile),
+      .rect_valid_o    (mg_dn_rect_valid_o),
+      .rect_ready_i    (dn_mg_rect_ready_i),
+      .rect_o          (mg_dn_rect_o),
+      .px_valid_o      (mg_dn_px_valid_o),
+      .px_ready_i      (dn_mg_px_ready_i),
+      .px_o            (mg_dn_px_o),
+      .idle_o          (drain_idle)
+  );
+
+  assign mg_jc_idle_o = (tile_count == '0) && !loading && (ref_full == '0) && (alt_full == '0) &&
+                        pass_idle && (item_valid_q == '0) && !accum_busy && drain_idle &&
+                        stats_free;
+
+endmodule

@@ -1,0 +1,94 @@
+package tcn_merge_pkg;
+
+  import tcn_pkg::*;
+
+  localparam int unsigned LANES = 2;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned TILE_PAIRS = TILE / LANES;
+  localparam int unsigned WIN_PAIRS = WIN / LANES;
+  localparam int unsigned ACC_DEPTH = TILE * TILE_PAIRS;
+  localparam int unsigned ACC_ADDR_W = $clog2(ACC_DEPTH);
+  localparam int unsigned TILE_Y_W = $clog2(TILE);
+  localparam int unsigned TILE_PAIR_W = $clog2(TILE_PAIRS);
+  localparam int unsigned PASS_W = $clog2(MAX_ALTS);
+
+  // window banks
+  localparam int unsigned ROW_BANKS = 6;
+  localparam int unsigned PAIR_BANKS = 4;
+  localparam int unsigned BANK_PAIR_WORDS = 5;
+  localparam int unsigned BANK_SLOT_WORDS = 32;
+  localparam int unsigned BANK_DEPTH = SLOTS * BANK_SLOT_WORDS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned TAP_ROWS = 3;
+  localparam int unsigned TAP_PAIRS = 3;
+  localparam int unsigned TAPS = 9;
+  localparam int unsigned CENTER_TAP = 4;
+  localparam int unsigned PAIR_W = LANES * PIX_W;
+
+  // weight arithmetic
+  localparam int unsigned TAP_SUM_W = 16;
+  localparam int unsigned DEV_SUM_W = 17;
+  localparam int unsigned DEV_W = PIX_W + 1;
+  localparam int unsigned SCALED_SUM_W = 29;
+  localparam int unsigned DIFF_W = SCALED_SUM_W + 1;
+  localparam int unsigned MEAN_IN_W = 20;
+  localparam int unsigned NINTH_Q16 = 7282;
+  localparam int unsigned NINTH_W = 13;
+  localparam int unsigned LEVEL_W = 16;
+  localparam int unsigned VAR_W = 25;
+  localparam int unsigned EXP_POS_W = 5;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned PRODUCT_W = 2 * LEVEL_W;
+  localparam int unsigned P2_W = LEVEL_W + K_W;
+  localparam int unsigned CONTRIB_W = SCALED_W + WEIGHT_W;
+
+  // pipeline depths, counted in register stages
+  localparam int unsigned WINDOW_LATENCY = 2;
+  localparam int unsigned WEIGHT_LATENCY = 15;
+  localparam int unsigned ISSUE_LATENCY = WINDOW_LATENCY + WEIGHT_LATENCY;
+  localparam int unsigned NORM_LATENCY = 17;
+
+  typedef logic [TAPS-1:0][PIX_W-1:0] tcn_taps_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] sum;
+    logic [WSUM_W-1:0] wsum;
+  } tcn_acc_entry_t;
+
+  typedef tcn_acc_entry_t [LANES-1:0] tcn_acc_word_t;
+
+  // per pixel pair, travels beside the weight pipeline
+  typedef struct packed {
+    logic valid;
+    logic half;
+    logic [ACC_ADDR_W-1:0] addr;
+    logic [PASS_W-1:0] pass;
+    logic [FRAME_W-1:0] frame;
+    logic row_odd;
+    logic first_pass;
+    logic first_item;
+    logic tile_last_item;
+    logic ref_best;
+    logic alt_best;
+  } tcn_merge_item_t;
+
+  // accumulator contribution of one pixel
+  typedef struct packed {
+    logic signed [ACC_W-1:0] sum;
+    logic [WSUM_W-1:0] wsum;
+    logic fallback_valid;
+    logic signed [SCALED_W-1:0] fallback;
+  } tcn_contrib_t;
+
+  function automatic logic [FRAME_W-1:0] alt_frame(logic [PASS_W-1:0] pass,
+                                                   logic [FRAME_W-1:0] ref_index);
+    logic [FRAME_W-1:0] frame;
+    frame = FRAME_W'(pass);
+    if (frame >= ref_index) begin
+      frame = frame + 1'b1;
+    end
+    return frame;
+  endfunction
+
+endpackage
