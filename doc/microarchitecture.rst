@@ -92,7 +92,7 @@ then, on the window channel, one 36 x 36 window per frame: the reference
 first, then the alternates in ascending frame index. A window is 36 rows of 5
 beats; beat ``b`` of a row holds columns ``8b`` to ``8b + 7`` of the window
 in ``px[0]`` to ``px[7]``, and columns 36 to 39 of the fifth beat are zero.
-Window column 0 is frame column ``32 * col - 2 + dx``. Every pixel is a stored
+Window column 0 is frame column ``32 * col - 2 + 2 * dx``, since vectors are kept in half pixels. Every pixel is a stored
 12-bit value with edges already replicated. ``last`` marks a window's final
 beat and ``frame`` names its frame. The tile header may run ahead of its
 windows by any number of tiles that the merge is willing to accept.

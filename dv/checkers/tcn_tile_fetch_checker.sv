@@ -1,0 +1,206 @@
+module tcn_tile_fetch_checker
+  import tcn_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           jc_all_flush_i,
+    input logic                           tf_jc_idle_o,
+    input logic                           me_tf_rd_req_valid_i,
+    input logic                           tf_me_rd_req_ready_o,
+    input tcn_rreq_t                      me_tf_rd_req_i,
+    input logic                           tf_me_rd_dat_valid_o,
+    input logic                           me_tf_rd_dat_ready_i,
+    input tcn_rdat_t                      tf_me_rd_dat_o,
+    input logic                           tf_mg_tile_valid_o,
+    input logic                           mg_tf_tile_ready_i,
+    input tcn_tile_t                      tf_mg_tile_o,
+    input logic                           tf_mg_win_valid_o,
+    input logic                           mg_tf_win_ready_i,
+    input tcn_win_beat_t                  tf_mg_win_o,
+    input logic          [  AXI_ID_W-1:0] m_axi_arid_o,
+    input logic          [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    input logic          [ AXI_LEN_W-1:0] m_axi_arlen_o,
+    input logic          [           2:0] m_axi_arsize_o,
+    input logic          [           1:0] m_axi_arburst_o,
+    input logic          [           3:0] m_axi_arcache_o,
+    input logic          [           2:0] m_axi_arprot_o,
+    input logic                           m_axi_arvalid_o,
+    input logic                           m_axi_arready_i,
+    input logic          [  AXI_ID_W-1:0] m_axi_rid_i,
+    input logic                           m_axi_rlast_i,
+    input logic                           m_axi_rvalid_i,
+    input logic                           m_axi_rready_o,
+    input logic          [   AXI_IDS-1:0] id_allocated_i,
+    input logic          [   AXI_IDS-1:0] id_open_i
+);
+
+  localparam int unsigned EstCountW = 10;
+
+  logic [  AXI_IDS-1:0] outstanding_q;
+  logic [          7:0] win_beat_q;
+  logic [EstCountW-1:0] est_beats_q;
+  logic                 ar_handshake;
+  logic                 r_beat;
+  logic [ AXI_ADDR_W:0] ar_end;
+
+  assign ar_handshake = m_axi_arvalid_o && m_axi_arready_i;
+  assign r_beat       = m_axi_rvalid_i && m_axi_rready_o;
+  assign ar_end       = {1'b0, m_axi_araddr_o} + ((AXI_ADDR_W + 1)'(m_axi_arlen_o) << 4);
+
+  // bursts on the bus
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      if (r_beat && m_axi_rlast_i) begin
+        outstanding_q[m_axi_rid_i] <= 1'b0;
+      end
+      if (ar_handshake) begin
+        outstanding_q[m_axi_arid_o] <= 1'b1;
+      end
+    end
+  end
+
+  // window beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_beat_q <= '0;
+    end else if (jc_all_flush_i) begin
+      win_beat_q <= '0;
+    end else if (tf_mg_win_valid_o && mg_tf_win_ready_i) begin
+      win_beat_q <= tf_mg_win_o.last ? '0 : win_beat_q + 1'b1;
+    end
+  end
+
+  // estimator beats owed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_beats_q <= '0;
+    end else if (jc_all_flush_i) begin
+      est_beats_q <= '0;
+    end else begin
+      est_beats_q <= est_beats_q
+                     + ((me_tf_rd_req_valid_i && tf_me_rd_req_ready_o) ? EstCountW'(me_tf_rd_req_i.len) + 1'b1 : '0)
+                     - EstCountW'(tf_me_rd_dat_valid_o && me_tf_rd_dat_ready_i);
+    end
+  end
+
+  // reset
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      assert (!m_axi_arvalid_o && !m_axi_rready_o && !tf_mg_tile_valid_o && !tf_mg_win_valid_o
+              && !tf_me_rd_dat_valid_o && !tf_me_rd_req_ready_o)
+      else $error("valid or ready high during reset");
+    end
+  end
+
+  // read address channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
+      && $stable(
+      m_axi_arid_o
+  ) && $stable(
+      m_axi_araddr_o
+  ) && $stable(
+      m_axi_arlen_o
+  ))
+  else $error("AR payload changed before the handshake");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axi_arvalid_o |-> m_axi_arlen_o < AXI_LEN_W'(AXI_MAX_BEATS) && m_axi_arsize_o == 3'd4
+      && m_axi_arburst_o == 2'b01 && m_axi_arcache_o == 4'b0011 && m_axi_arprot_o == 3'b000
+      && m_axi_araddr_o[3:0] == '0)
+  else $error("AR attributes out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axi_arvalid_o |-> ar_end[AXI_ADDR_W:12] == {1'b0, m_axi_araddr_o[AXI_ADDR_W-1:12]})
+  else $error("read burst crosses 4 KB");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_handshake |-> !outstanding_q[m_axi_arid_o])
+  else $error("read ID reused while outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rready_o)
+  else $error("rready low out of reset");
+
+  // id pool
+  // These are sampled at the falling edge so that the internal state has settled.
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      assert ((id_open_i & ~id_allocated_i) == '0)
+      else $error("open burst without an allocated id");
+      assert ((outstanding_q & ~id_open_i) == '0)
+      else $error("burst on the bus not tracked as open");
+      assert (!tf_jc_idle_o || (!m_axi_arvalid_o && outstanding_q == '0))
+      else $error("idle with reads outstanding");
+    end
+  end
+
+  // merge channels
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    tf_mg_tile_valid_o && !mg_tf_tile_ready_i |=> tf_mg_tile_valid_o && $stable(
+      tf_mg_tile_o
+  ))
+  else $error("tile header changed before the handshake");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    tf_mg_win_valid_o && !mg_tf_win_ready_i |=> tf_mg_win_valid_o && $stable(
+      tf_mg_win_o
+  ))
+  else $error("window beat changed before the handshake");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_mg_win_valid_o |-> tf_mg_win_o.last == (win_beat_q == 8'(WIN_BEATS - 1)))
+  else $error("window last flag not on beat 179");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_mg_win_valid_o && win_beat_q % WIN_BEATS_PER_ROW == WIN_BEATS_PER_ROW - 1
+      |-> tf_mg_win_o.px[WIN_PX_PER_BEAT-1:WIN % WIN_PX_PER_BEAT] == '0)
+  else $error("window columns 36 to 39 not zero");
+
+  // estimator channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    tf_me_rd_dat_valid_o && !me_tf_rd_dat_ready_i |=> tf_me_rd_dat_valid_o && $stable(
+      tf_me_rd_dat_o
+  ))
+  else $error("estimator data changed before the handshake");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_me_rd_dat_valid_o |-> est_beats_q != '0)
+  else $error("estimator data beyond its requests");
+
+endmodule
+
+bind tcn_tile_fetch tcn_tile_fetch_checker u_checker (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .jc_all_flush_i      (jc_all_flush_i),
+    .tf_jc_idle_o        (tf_jc_idle_o),
+    .me_tf_rd_req_valid_i(me_tf_rd_req_valid_i),
+    .tf_me_rd_req_ready_o(tf_me_rd_req_ready_o),
+    .me_tf_rd_req_i      (me_tf_rd_req_i),
+    .tf_me_rd_dat_valid_o(tf_me_rd_dat_valid_o),
+    .me_tf_rd_dat_ready_i(me_tf_rd_dat_ready_i),
+    .tf_me_rd_dat_o      (tf_me_rd_dat_o),
+    .tf_mg_tile_valid_o  (tf_mg_tile_valid_o),
+    .mg_tf_tile_ready_i  (mg_tf_tile_ready_i),
+    .tf_mg_tile_o        (tf_mg_tile_o),
+    .tf_mg_win_valid_o   (tf_mg_win_valid_o),
+    .mg_tf_win_ready_i   (mg_tf_win_ready_i),
+    .tf_mg_win_o         (tf_mg_win_o),
+    .m_axi_arid_o        (m_axi_arid_o),
+    .m_axi_araddr_o      (m_axi_araddr_o),
+    .m_axi_arlen_o       (m_axi_arlen_o),
+    .m_axi_arsize_o      (m_axi_arsize_o),
+    .m_axi_arburst_o     (m_axi_arburst_o),
+    .m_axi_arcache_o     (m_axi_arcache_o),
+    .m_axi_arprot_o      (m_axi_arprot_o),
+    .m_axi_arvalid_o     (m_axi_arvalid_o),
+    .m_axi_arready_i     (m_axi_arready_i),
+    .m_axi_rid_i         (m_axi_rid_i),
+    .m_axi_rlast_i       (m_axi_rlast_i),
+    .m_axi_rvalid_i      (m_axi_rvalid_i),
+    .m_axi_rready_o      (m_axi_rready_o),
+    .id_allocated_i      (u_axi_rd.allocated_q),
+    .id_open_i           (u_axi_rd.open_q)
+);
