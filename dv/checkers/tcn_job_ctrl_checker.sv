@@ -1,0 +1,158 @@
+module tcn_job_ctrl_checker
+  import tcn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic s_apb_psel_i,
+    input logic s_apb_penable_i,
+    input logic s_apb_pready_o,
+    input logic s_apb_pslverr_o,
+    input logic irq_o,
+
+    input logic     jc_in_start_o,
+    input tcn_job_t jc_in_job_o,
+    input logic     in_jc_ready_i,
+    input logic     jc_mg_start_o,
+    input tcn_job_t jc_mg_job_o,
+    input logic     ow_jc_done_i,
+    input logic     jc_all_halt_o,
+    input logic     jc_all_flush_o,
+    input logic     in_jc_idle_i,
+    input logic     ow_jc_idle_i,
+    input logic     tf_jc_idle_i,
+
+    input logic [            2:0] queue_count,
+    input logic [QUEUE_DEPTH-1:0] entry_ingest_done,
+    input logic [            8:0] irq_status,
+    input logic [            8:0] irq_enable
+);
+
+  localparam int unsigned MaxWaitStates = 16;
+
+  logic       merge_running_q;
+  logic [4:0] wait_states_q;
+
+  // reset values
+  assert property (@(posedge clk_i)
+      !rst_ni |-> !s_apb_pready_o && !irq_o && !jc_in_start_o && !jc_mg_start_o
+                  && !jc_all_halt_o && !jc_all_flush_o)
+  else $error("output active during reset");
+
+  // apb
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_apb_pready_o |-> s_apb_psel_i && s_apb_penable_i)
+  else $error("pready outside an access phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_apb_pslverr_o |-> s_apb_pready_o)
+  else $error("pslverr without pready");
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_states_q <= '0;
+    end else if (s_apb_psel_i && s_apb_penable_i && !s_apb_pready_o) begin
+      wait_states_q <= wait_states_q + 1'b1;
+    end else begin
+      wait_states_q <= '0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_states_q <= 5'(MaxWaitStates))
+  else $error("more than %0d wait states", MaxWaitStates);
+
+  // queue occupancy
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= 3'(QUEUE_DEPTH))
+  else $error("queue count %0d above depth", queue_count);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 (queue_count == $past(
+      queue_count
+  )) || (queue_count == $past(
+      queue_count
+  ) + 3'd1) || (queue_count == $past(
+      queue_count
+  ) - 3'd1) || (queue_count == 3'd0))
+  else $error("queue count jumped from %0d to %0d", $past(queue_count), queue_count);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($past(
+      queue_count
+  ) == 3'd0) |-> (queue_count != 3'd7))
+  else $error("queue count underflow");
+
+  // shadow sets
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !jc_in_start_o |-> $stable(jc_in_job_o))
+  else $error("ingest shadow changed outside a start");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !jc_mg_start_o |-> $stable(jc_mg_job_o))
+  else $error("merge shadow changed outside a start");
+
+  // stage starts
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jc_in_start_o |-> in_jc_ready_i && !jc_all_halt_o)
+  else $error("ingest start while ingress not ready or halted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jc_mg_start_o |-> entry_ingest_done[jc_mg_job_o.tag] && !jc_all_halt_o)
+  else $error("merge start before its ingest completed");
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_running_q <= 1'b0;
+    end else if (jc_mg_start_o) begin
+      merge_running_q <= 1'b1;
+    end else if (ow_jc_done_i || jc_all_halt_o) begin
+      merge_running_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_mg_start_o |-> !merge_running_q)
+  else $error("second merge started while one runs");
+
+  // halt
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(jc_all_halt_o) |-> jc_all_flush_o)
+  else $error("halt ended without a flush");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_all_flush_o |-> $past(
+      jc_all_halt_o
+  ) && !jc_all_halt_o)
+  else $error("flush outside the end of a halt");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_all_flush_o |-> $past(
+      in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i
+  ))
+  else $error("flush while a unit was busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_all_flush_o |=> !jc_all_flush_o)
+  else $error("flush longer than one cycle");
+
+  // interrupt
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 irq_o == $past(
+      |(irq_status & irq_enable)
+  ))
+  else $error("irq_o differs from the registered cause function");
+
+endmodule
+
+bind tcn_job_ctrl tcn_job_ctrl_checker u_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .s_apb_psel_i     (s_apb_psel_i),
+    .s_apb_penable_i  (s_apb_penable_i),
+    .s_apb_pready_o   (s_apb_pready_o),
+    .s_apb_pslverr_o  (s_apb_pslverr_o),
+    .irq_o            (irq_o),
+    .jc_in_start_o    (jc_in_start_o),
+    .jc_in_job_o      (jc_in_job_o),
+    .in_jc_ready_i    (in_jc_ready_i),
+    .jc_mg_start_o    (jc_mg_start_o),
+    .jc_mg_job_o      (jc_mg_job_o),
+    .ow_jc_done_i     (ow_jc_done_i),
+    .jc_all_halt_o    (jc_all_halt_o),
+    .jc_all_flush_o   (jc_all_flush_o),
+    .in_jc_idle_i     (in_jc_idle_i),
+    .ow_jc_idle_i     (ow_jc_idle_i),
+    .tf_jc_idle_i     (tf_jc_idle_i),
+    .queue_count      (queue_count),
+    .entry_ingest_done(u_queue.ingest_done_q),
+    .irq_status       (u_regs.irq_status_q),
+    .irq_enable       (u_regs.irq_enable_q)
+);

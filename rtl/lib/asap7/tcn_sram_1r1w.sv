@@ -1,0 +1,127 @@
+module tcn_sram_1r1w #(
+    parameter  int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH = 32,
+    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [WIDTH-1:0] rdata_o
+);
+
+  // the flow refuses inferred memories above this size
+  localparam int unsigned FlopBits = 4096;
+
+  localparam bit UseFlops = (DEPTH * WIDTH <= FlopBits);
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned WideW = Cols * MacroWidth;
+
+  if (UseFlops) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // a read of the address being written returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+
+  end else begin : g_macros
+
+    logic [MacroAddrW-1:0]            macro_waddr;
+    logic [MacroAddrW-1:0]            macro_raddr;
+    logic [      RowW-1:0]            write_row;
+    logic [      RowW-1:0]            read_row;
+    logic [      RowW-1:0]            read_row_q;
+    logic                             read_q;
+    logic [     WideW-1:0]            wdata_wide;
+    logic [      Rows-1:0][WideW-1:0] rdata_rows;
+    logic [     WIDTH-1:0]            hold_q;
+
+    // macro columns past WIDTH are padding
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [     WideW-1:0]            rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign macro_waddr = MacroAddrW'(waddr_i);
+    assign macro_raddr = MacroAddrW'(raddr_i);
+    assign wdata_wide  = WideW'(wdata_i);
+
+    if (Rows > 1) begin : g_row
+      assign write_row = RowW'(waddr_i >> MacroAddrW);
+      assign read_row  = RowW'(raddr_i >> MacroAddrW);
+    end else begin : g_single_row
+      assign write_row = '0;
+      assign read_row  = '0;
+    end
+
+    // pins are those of the liberty and LEF views. the platform's verilog model of this
+    // macro lists one-port pins and must not be used to resolve it.
+    for (genvar r = 0; r < Rows; r++) begin : g_rows
+      logic write_enable;
+      logic read_enable;
+
+      assign write_enable = we_i && (write_row == RowW'(r));
+      assign read_enable  = re_i && (read_row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_cols
+        logic [MacroWidth-1:0] wd;
+        logic [MacroWidth-1:0] rd;
+
+        assign wd = wdata_wide[c*MacroWidth+:MacroWidth];
+        assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
+
+        fakeregfile_128x64 u_ram (
+            .wclk     (clk_i),
+            .wen_in   (write_enable),
+            .waddr_in (macro_waddr),
+            .wdata_in (wd),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (read_enable),
+            .raddr_in (macro_raddr),
+            .rdata_out(rd)
+        );
+      end
+    end
+
+    // read data holds until the next read
+    always_ff @(posedge clk_i) begin
+      if (re_i || read_q) begin
+        read_q <= re_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) begin
+        hold_q <= rdata_wide[WIDTH-1:0];
+      end
+    end
+
+    assign rdata_wide = rdata_rows[read_row_q];
+    assign rdata_o    = read_q ? rdata_wide[WIDTH-1:0] : hold_q;
+
+  end
+
+endmodule
