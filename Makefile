@@ -11,9 +11,7 @@ export TMPDIR := /tmp
 TOP := tcn_hdr_top
 SIM_F := rtl/tcn_hdr_sim.f
 SYN_F := rtl/tcn_hdr_syn.f
-ASAP7_V := $(FLOW_HOME)/platforms/asap7/verilog
-SYN_LIBS := $(wildcard $(ASAP7_V)/fakeram7_2048x39.v $(ASAP7_V)/fakeram7_256x32.v \
-  $(ASAP7_V)/fakeregfile_128x64.v) $(ASAP7_V)/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+SYN_LIBS := syn/asap7_blackboxes.v
 
 VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(JOBS)

@@ -33,7 +33,7 @@ A row whose test does not exist yet is marked open.
        job starts only at frame 0's index and an unexpected index restarts
        it with a sequence error. The ingest stage frees at the last
        accepted beat.
-     - ``video_late_push``, ``video_dropped_frame``
+     - ``exposure_match``
    * - 3
      - SLVERR with 15 reads outstanding, and a push accepted during the
        drain that is then silently removed with the queue.
@@ -63,7 +63,7 @@ A row whose test does not exist yet is marked open.
      - medium
      - Weight is zero only above the clip level; where every frame is
        clipped the output comes from one chosen frame (see row 13).
-     - ``invariant_static_clipped``, ``clip_all``
+     - ``invariant_static``, ``clip_rules``
    * - 7
      - A bracket whose highlight is clipped only in the long reference:
        flat ceiling values tie every SAD candidate and the merge takes a
@@ -78,7 +78,7 @@ A row whose test does not exist yet is marked open.
      - high
      - Reads are whole beats, reuse keeps each row's partly used beat, and
        two tiles of columns are read per row burst where the vector allows.
-     - ``throughput_4f_1024`` byte count; aligned and video byte counts are
+     - ``throughput`` byte count; aligned and video byte counts are
        open until alignment lands
    * - 9
      - Leaving clipped pixels out of a SAD sum favours a candidate that
@@ -95,14 +95,14 @@ A row whose test does not exist yet is marked open.
      - high
      - A line timeout inside a frame ends and pads the frame, sets the frame
        error and lets the job complete.
-     - ``fault_timeout_last_frame``
+     - ``stream_faults``
    * - 11
      - Back-to-back video jobs with different buffers: the last rows of job
        n, still in the line buffers, leave with job n+1's base and gain.
      - high
      - Rows in flight carry their own job's context; the next job's settings
        apply from its first frame.
-     - ``video_back_to_back``
+     - ``back_to_back``
    * - 12
      - Clamping at black before averaging biases shadows upward, so an
        eight-frame burst near black gains only 3.9 dB.
@@ -116,7 +116,7 @@ A row whose test does not exist yet is marked open.
      - medium
      - The output comes from the frame with the largest gain, the reference
        winning ties, so a burst returns its reference.
-     - ``clip_all``, ``invariant_static_clipped``
+     - ``clip_rules``, ``invariant_static``
    * - 14
      - Noisy flat tiles get differing vectors, so the equal-vector reuse
        rule misses and a four-frame job reaches 1.16 of the ideal bytes.

@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/tcn_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*jc_*_job*"
 // the platform cell and macro models are read only to resolve names
 lint_off -file "*/platforms/asap7/*"
+// port-only declarations of the platform macros have no body by design
+lint_off -file "*syn/asap7_blackboxes.v"

@@ -50,9 +50,9 @@ CONTROL = re.compile(r"valid|ready|state|count|ptr|last|start|done|busy|flush|ha
 UNIT_TESTS = {
     "tile_fetch": "unit/tile_fetch",
     "merge": "unit/merge",
-    "job_ctrl": "top/two_frame_video",
-    "ingress": "top/two_frame_video",
-    "out_write": "top/two_frame_video",
+    "job_ctrl": "top/video_pair",
+    "ingress": "top/video_pair",
+    "out_write": "top/video_pair",
 }
 
 

@@ -1,16 +1,14 @@
 yosys -import
 
-set flow $::env(FLOW_HOME)/platforms/asap7/verilog
-foreach macro {fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64} {
-  read_verilog -lib $flow/$macro.v
-}
-read_verilog -lib $flow/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+# macro and cell ports only; their models are not parsed
+read_verilog -lib syn/asap7_blackboxes.v
 
 read_slang -f rtl/tcn_hdr_syn.f --top tcn_hdr_top
-hierarchy -check -top tcn_hdr_top
-proc
+yosys hierarchy -check -top tcn_hdr_top
+yosys proc
 
-# the clock-gate wrapper is the only place allowed to hold a latch
-select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u tcn_clock_gate/* %d
+# clock gating uses the platform cell, so the synthesis build holds no latch at all
+yosys select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u
 
-check -assert
+yosys check -assert
+yosys stat -width

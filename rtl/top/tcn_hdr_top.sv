@@ -97,6 +97,7 @@ module tcn_hdr_top
 
   // estimator ports of the fetcher, unused until alignment lands
   logic                    me_tf_vec_valid;
+  // verilator lint_off UNUSEDSIGNAL
   logic                    tf_me_vec_ready;
   tcn_vec_t [MAX_FRAMES-1:0] me_tf_vec;
   logic                    me_tf_rd_req_valid;
@@ -105,6 +106,7 @@ module tcn_hdr_top
   logic                    tf_me_rd_dat_valid;
   logic                    me_tf_rd_dat_ready;
   tcn_rdat_t               tf_me_rd_dat;
+  // verilator lint_on UNUSEDSIGNAL
 
   // fetch to merge
   logic                    tf_mg_tile_valid;

@@ -1,0 +1,347 @@
+module tcn_out_axi_wr_formal
+  import tcn_pkg::*;
+(
+    input logic clk_i,
+
+    // free inputs chosen by the solver
+    input logic                   halt_i,
+    input logic                   flush_i,
+    input logic                   grant_i,
+    input logic [BURST_LEN_W-1:0] grant_len_i,
+    input logic [ AXI_ADDR_W-1:0] grant_addr_i,
+    input logic [      TAG_W-1:0] grant_tag_i,
+    input logic                   grant_ingress_i,
+    input logic                   beat_valid_i,
+    input logic [AXI_DATA_W-1:0]  beat_data_i,
+    input logic [AXI_STRB_W-1:0]  beat_strb_i,
+    input logic                   awready_i,
+    input logic                   wready_i,
+    input logic                   bvalid_i,
+    input logic [   AXI_ID_W-1:0] bid_i,
+    input logic [            1:0] bresp_i
+);
+
+  localparam int unsigned BufferBeats = 16;
+  localparam int unsigned QueueBursts = 4;
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderW = $clog2(OrderDepth);
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // design under test
+  logic                          ready;
+  logic                          reserve;
+  logic                          beat_push;
+  tcn_wdat_t                     beat;
+  logic                          burst_push;
+  logic                          complete_valid;
+  tcn_client_e                   complete_client;
+  logic         [     TAG_W-1:0] complete_tag;
+  logic                          err_valid;
+  tcn_axi_err_t                  err;
+  logic                          proto_err;
+  logic                          idle;
+  logic         [  AXI_ID_W-1:0] awid;
+  logic         [AXI_ADDR_W-1:0] awaddr;
+  logic         [ AXI_LEN_W-1:0] awlen;
+  logic         [           2:0] awsize;
+  logic         [           1:0] awburst;
+  logic         [           3:0] awcache;
+  logic         [           2:0] awprot;
+  logic                          awvalid;
+  logic         [AXI_DATA_W-1:0] wdata;
+  logic         [AXI_STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          wvalid;
+  logic                          bready;
+
+  // client, one burst at a time as in the writer arbiter
+  logic                   busy_q;
+  logic                   drop_q;
+  logic [BURST_LEN_W-1:0] len_q;
+  logic [BURST_LEN_W-1:0] count_q;
+  logic [ AXI_ADDR_W-1:0] addr_q;
+  logic [      TAG_W-1:0] tag_q;
+  tcn_client_e            client_q;
+  logic                   grant;
+  logic                   beat_take;
+  logic                   beat_last;
+  logic                   dropping;
+
+  assign grant     = grant_i && !busy_q && (ready || halt_i);
+  assign beat_take = busy_q && beat_valid_i;
+  assign beat_last = (count_q == len_q);
+  assign dropping  = drop_q || halt_i;
+  assign reserve   = grant && !halt_i;
+  assign beat_push = beat_take && !dropping;
+  assign burst_push = beat_take && beat_last && !dropping;
+  assign beat      = '{data: beat_data_i, strb: beat_strb_i, last: beat_last};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else if (flush_i) begin
+      busy_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else if (grant) begin
+      busy_q <= 1'b1;
+      drop_q <= halt_i;
+    end else if (beat_take) begin
+      busy_q <= !beat_last;
+      drop_q <= dropping && !beat_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      len_q    <= grant_len_i;
+      addr_q   <= {grant_addr_i[AXI_ADDR_W-1:4], 4'h0};
+      tag_q    <= grant_tag_i;
+      client_q <= grant_ingress_i ? CLIENT_INGRESS : CLIENT_OUTPUT;
+      count_q  <= '0;
+    end else if (beat_take) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  tcn_out_axi_wr #(
+      .BUFFER_BEATS(BufferBeats),
+      .QUEUE_BURSTS(QueueBursts)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .halt_i           (halt_i),
+      .flush_i          (flush_i),
+      .ready_o          (ready),
+      .reserve_i        (reserve),
+      .reserve_len_i    (grant_len_i),
+      .beat_valid_i     (beat_push),
+      .beat_i           (beat),
+      .burst_valid_i    (burst_push),
+      .burst_addr_i     (addr_q),
+      .burst_len_i      (len_q),
+      .burst_client_i   (client_q),
+      .burst_tag_i      (tag_q),
+      .complete_valid_o (complete_valid),
+      .complete_client_o(complete_client),
+      .complete_tag_o   (complete_tag),
+      .err_valid_o      (err_valid),
+      .err_o            (err),
+      .proto_err_o      (proto_err),
+      .idle_o           (idle),
+      .m_axi_awid_o     (awid),
+      .m_axi_awaddr_o   (awaddr),
+      .m_axi_awlen_o    (awlen),
+      .m_axi_awsize_o   (awsize),
+      .m_axi_awburst_o  (awburst),
+      .m_axi_awcache_o  (awcache),
+      .m_axi_awprot_o   (awprot),
+      .m_axi_awvalid_o  (awvalid),
+      .m_axi_awready_i  (awready_i),
+      .m_axi_wdata_o    (wdata),
+      .m_axi_wstrb_o    (wstrb),
+      .m_axi_wlast_o    (wlast),
+      .m_axi_wvalid_o   (wvalid),
+      .m_axi_wready_i   (wready_i),
+      .m_axi_bid_i      (bid_i),
+      .m_axi_bresp_i    (bresp_i),
+      .m_axi_bvalid_i   (bvalid_i),
+      .m_axi_bready_o   (bready)
+  );
+
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+
+  assign aw_fire = awvalid && awready_i;
+  assign w_fire  = wvalid && wready_i;
+  assign b_fire  = bvalid_i && bready;
+
+  // bursts queued by the client, in order
+  logic [ AXI_ADDR_W-1:0] queued_addr_q  [OrderDepth];
+  logic [BURST_LEN_W-1:0] queued_len_q   [OrderDepth];
+  logic [      TAG_W-1:0] queued_tag_q   [OrderDepth];
+  tcn_client_e            queued_client_q[OrderDepth];
+  logic [     OrderW-1:0] queued_head_q;
+  logic [     OrderW-1:0] queued_tail_q;
+  logic [       OrderW:0] queued_count_q;
+
+  // AW handshakes still owed W beats, in order
+  logic [BURST_LEN_W-1:0] owed_len_q     [OrderDepth];
+  logic [     OrderW-1:0] owed_head_q;
+  logic [     OrderW-1:0] owed_tail_q;
+  logic [       OrderW:0] owed_count_q;
+  logic [BURST_LEN_W-1:0] beat_index_q;
+  logic                   w_burst_done;
+
+  assign w_burst_done = w_fire && wlast;
+
+  // per id state of the slave
+  logic [    AXI_IDS-1:0] issued_q;
+  logic [    AXI_IDS-1:0] data_done_q;
+  logic [      TAG_W-1:0] id_tag_q       [AXI_IDS];
+  tcn_client_e            id_client_q    [AXI_IDS];
+  logic [   AXI_ID_W-1:0] owed_id_q      [OrderDepth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_head_q  <= '0;
+      queued_tail_q  <= '0;
+      queued_count_q <= '0;
+      owed_head_q    <= '0;
+      owed_tail_q    <= '0;
+      owed_count_q   <= '0;
+      beat_index_q   <= '0;
+      issued_q       <= '0;
+      data_done_q    <= '0;
+    end else if (flush_i) begin
+      queued_head_q  <= '0;
+      queued_tail_q  <= '0;
+      queued_count_q <= '0;
+    end else begin
+      if (burst_push) begin
+        queued_addr_q[queued_tail_q]   <= addr_q;
+        queued_len_q[queued_tail_q]    <= len_q;
+        queued_tag_q[queued_tail_q]    <= tag_q;
+        queued_client_q[queued_tail_q] <= client_q;
+        queued_tail_q                  <= queued_tail_q + 1'b1;
+      end
+      if (aw_fire) begin
+        queued_head_q <= queued_head_q + 1'b1;
+        owed_len_q[owed_tail_q] <= BURST_LEN_W'(awlen);
+        owed_id_q[owed_tail_q] <= awid;
+        owed_tail_q <= owed_tail_q + 1'b1;
+        id_tag_q[awid] <= queued_tag_q[queued_head_q];
+        id_client_q[awid] <= queued_client_q[queued_head_q];
+      end
+      queued_count_q <= queued_count_q + (OrderW + 1)'(burst_push) - (OrderW + 1)'(aw_fire);
+
+      if (w_fire) begin
+        beat_index_q <= wlast ? '0 : beat_index_q + 1'b1;
+      end
+      if (w_burst_done) begin
+        owed_head_q <= owed_head_q + 1'b1;
+      end
+      owed_count_q <= owed_count_q + (OrderW + 1)'(aw_fire) - (OrderW + 1)'(w_burst_done);
+
+      for (int id = 0; id < AXI_IDS; id++) begin
+        if (aw_fire && awid == AXI_ID_W'(id)) begin
+          issued_q[id]    <= 1'b1;
+          data_done_q[id] <= 1'b0;
+        end else if (b_fire && bid_i == AXI_ID_W'(id) && issued_q[id]) begin
+          issued_q[id]    <= 1'b0;
+          data_done_q[id] <= 1'b0;
+        end else if (w_burst_done && owed_id_q[owed_head_q] == AXI_ID_W'(id)) begin
+          data_done_q[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // environment
+  logic halt_q;
+  logic flush_q;
+
+  always_ff @(posedge clk_i) begin
+    halt_q  <= halt_i;
+    flush_q <= flush_i;
+  end
+
+  always_comb begin
+    if (!rst_ni) begin
+      assume (!halt_i && !flush_i);
+    end
+
+    // a halt lasts until the flush, which comes only once the writer is idle
+    if (rst_ni && started_q && halt_q && !flush_q) begin
+      assume (halt_i);
+    end
+    if (flush_i) begin
+      assume (halt_i && idle);
+    end
+
+    // a response only for a burst whose data is all accepted, or a stray one for a free id
+    if (bvalid_i) begin
+      assume ((issued_q[bid_i] && data_done_q[bid_i]) || (!issued_q[bid_i] && !(aw_fire && awid == bid_i)));
+    end
+  end
+
+  // properties
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // ready out of reset
+      assert (bready);
+
+      // aw in queue order, never on an outstanding id
+      if (aw_fire) begin
+        assert (!issued_q[awid]);
+        assert (queued_count_q != '0);
+        assert (awaddr == queued_addr_q[queued_head_q]);
+        assert (awlen == AXI_LEN_W'(queued_len_q[queued_head_q]));
+        assert (awsize == 3'd4 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'b000);
+      end
+
+      // w beats follow their aw and match awlen
+      if (w_fire) begin
+        assert (owed_count_q != '0);
+        assert (wlast == (beat_index_q == owed_len_q[owed_head_q]));
+      end
+
+      // no new aw and no strobes loaded during a halt
+      if (halt_q && !flush_q && !$past(awvalid)) begin
+        assert (!awvalid);
+      end
+
+      // harness queues stay in range
+      assert (queued_count_q <= (OrderW + 1)'(QueueBursts + 1));
+      assert (owed_count_q <= (OrderW + 1)'(QueueBursts + 2));
+
+      // the writer is idle only with every burst retired
+      if (idle) begin
+        assert (issued_q == '0 && owed_count_q == '0);
+      end
+    end
+  end
+
+  // retirement one cycle after each response for an outstanding id
+  logic                b_known_q;
+  logic                b_seen_q;
+  logic [AXI_ID_W-1:0] b_id_q;
+  logic                b_stray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_known_q <= 1'b0;
+      b_seen_q  <= 1'b0;
+      b_stray_q <= 1'b0;
+    end else begin
+      b_known_q <= b_fire && issued_q[bid_i] && !flush_i;
+      b_seen_q  <= b_fire && !flush_i;
+      b_stray_q <= b_seen_q && !b_known_q && !flush_i;
+      b_id_q    <= bid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !flush_q) begin
+      assert (complete_valid == b_known_q);
+      if (b_known_q) begin
+        assert (complete_tag == id_tag_q[b_id_q]);
+        assert (complete_client == id_client_q[b_id_q]);
+      end
+    end
+    if (rst_ni && !flush_q && !$past(flush_q)) begin
+      assert (proto_err == b_stray_q);
+    end
+  end
+
+endmodule

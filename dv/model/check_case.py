@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from tcn_float import error_figures  # noqa: E402
+from tcn_model import OUT_MAX  # noqa: E402
+
+
+def read_results(path):
+    results = {}
+    for line in path.read_text().splitlines():
+        parts = line.split()
+        if len(parts) < 2 or line.startswith("#"):
+            continue
+        key, value = parts[0], parts[1]
+        results[key] = int(value) if value.lstrip("-").isdigit() else value
+    return results
+
+
+def read_output(path, width, height):
+    words = [int(token, 16) for token in path.read_text().split()]
+    if len(words) != width * height:
+        raise ValueError(f"{path.name} has {len(words)} words, expected {width * height}")
+    return np.array(words, dtype=np.int64).reshape(height, width) & 0xFFFFF
+
+
+def psnr(image, truth):
+    error = np.mean((image.astype(np.float64) - truth) ** 2)
+    return 10.0 * np.log10(OUT_MAX ** 2 / max(error, 1e-12))
+
+
+def reference_only(stored, pedestal, gain):
+    scaled = (stored - pedestal) * gain
+    return np.clip((scaled + 8) // 16, 0, OUT_MAX)
+
+
+class Checker:
+    def __init__(self, outdir, model_only):
+        self.outdir = Path(outdir)
+        self.model_only = model_only
+        self.meta = json.loads((self.outdir / "case_meta.json").read_text())
+        self.arrays = np.load(self.outdir / self.meta["arrays"])
+        self.results = {}
+        self.passed = 0
+        self.failed = 0
+
+    def report(self, figure, value, limit, ok):
+        print(f"{figure:36s} {value:>14} limit {limit:<14} {'PASS' if ok else 'FAIL'}")
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+
+    def output(self, n):
+        # the model image stands in where the testbench dumped none
+        job = self.meta["jobs"][n]
+        path = self.outdir / f"out_{n}.hex"
+        if not self.model_only and path.exists():
+            return read_output(path, job["width"], job["height"]), "dut"
+        return self.arrays[f"out_{n}"], "model"
+
+    def check_status(self):
+        path = self.outdir / "results.txt"
+        if not path.exists():
+            self.report("results.txt", "missing", "present", False)
+            return
+        self.results = read_results(path)
+        self.report("status", self.results.get("status", "none"), "PASS",
+                    self.results.get("status") == "PASS")
+        mismatches = self.results.get("mismatches", -1)
+        self.report("mismatches", mismatches, "0", mismatches == 0)
+
+    def check_dut_image(self):
+        for n in range(len(self.meta["jobs"])):
+            path = self.outdir / f"out_{n}.hex"
+            if not path.exists():
+                continue
+            job = self.meta["jobs"][n]
+            image = read_output(path, job["width"], job["height"])
+            differ = int(np.count_nonzero(image != self.arrays[f"out_{n}"]))
+            self.report(f"job {n} output pixels differing", differ, "0", differ == 0)
+
+    def check_throughput(self, spec):
+        n = spec.get("job", 0)
+        job = self.meta["jobs"][n]
+        start = self.results.get(f"merge_start_{n}")
+        done = self.results.get(f"merge_done_{n}")
+        if start is None or done is None or done <= start:
+            self.report(f"job {n} merge input pixels per cycle", "unmeasured", spec["min"], False)
+            return
+        pixels = job["frames"] * job["width"] * job["height"]
+        rate = pixels / (done - start)
+        self.report(f"job {n} merge input pixels per cycle", f"{rate:.3f}", f">= {spec['min']}",
+                    rate >= spec["min"])
+
+    def check_axi_bytes(self, spec):
+        ideal = sum(job["ideal_bytes"] for job in self.meta["jobs"])
+        if "rd_bytes" not in self.results or "wr_bytes" not in self.results:
+            self.report("AXI bytes over ideal", "unmeasured", spec["max_ratio"], False)
+            return
+        ratio = (self.results["rd_bytes"] + self.results["wr_bytes"]) / ideal
+        self.report("AXI bytes over ideal", f"{ratio:.4f}", f"<= {spec['max_ratio']}",
+                    ratio <= spec["max_ratio"])
+
+    def check_float_bound(self, spec):
+        n = spec.get("job", 0)
+        image, source = self.output(n)
+        figures = error_figures(image, self.arrays[f"float_{n}"])
+        self.report(f"job {n} {source} within 1 LSB of float", f"{figures['within_1']:.5f}",
+                    f">= {spec.get('within_1', 0.999)}",
+                    figures["within_1"] >= spec.get("within_1", 0.999))
+        self.report(f"job {n} {source} max error vs float", f"{figures['max']:.3f}",
+                    f"<= {spec.get('max_lsb', 4)}", figures["max"] <= spec.get("max_lsb", 4))
+
+    def check_psnr(self, spec):
+        n = spec.get("job", 0)
+        job = self.meta["jobs"][n]
+        truth = self.arrays[f"truth_{n}"]
+        merged = self.arrays[f"out_{n}"]
+        alone = reference_only(self.arrays[f"ref_stored_{n}"], job["pedestal"], job["ref_gain"])
+        gain = psnr(merged, truth) - psnr(alone, truth)
+        self.report(f"job {n} PSNR gain over reference (dB)", f"{gain:.3f}",
+                    f">= {spec['min_db']}", gain >= spec["min_db"])
+
+    def expected_reference(self, n):
+        job = self.meta["jobs"][n]
+        return reference_only(self.arrays[f"ref_stored_{n}"], job["pedestal"], job["ref_gain"])
+
+    def check_reference_regions(self, spec):
+        n = spec.get("job", 0)
+        image, source = self.output(n)
+        expected = self.expected_reference(n)
+        for x0, y0, x1, y1 in spec["rects"]:
+            differ = int(np.count_nonzero(image[y0:y1, x0:x1] != expected[y0:y1, x0:x1]))
+            self.report(f"job {n} {source} rect {x0},{y0},{x1},{y1} != reference", differ, "0",
+                        differ == 0)
+
+    def check_static_input(self, spec):
+        for n in spec.get("jobs", [spec.get("job", 0)]):
+            image, source = self.output(n)
+            differ = int(np.count_nonzero(image != self.expected_reference(n)))
+            self.report(f"job {n} {source} pixels != input", differ, "0", differ == 0)
+
+    def run(self):
+        if self.model_only:
+            print("model only: status, byte counts and cycle counts are not checked")
+        else:
+            self.check_status()
+            self.check_dut_image()
+        checks = self.meta.get("checks", {})
+        for name, spec in checks.items():
+            if name == "throughput":
+                if not self.model_only:
+                    self.check_throughput(spec)
+            elif name == "axi_bytes":
+                if not self.model_only:
+                    self.check_axi_bytes(spec)
+            elif name == "float_bound":
+                self.check_float_bound(spec)
+            elif name == "psnr_gain":
+                self.check_psnr(spec)
+            elif name == "reference_regions":
+                self.check_reference_regions(spec)
+            elif name == "static_input":
+                self.check_static_input(spec)
+            else:
+                self.report(f"unknown check {name}", "-", "-", False)
+        print(f"{self.passed} passed, {self.failed} failed")
+        return self.failed == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="check the measured targets of a simulated case")
+    parser.add_argument("outdir")
+    parser.add_argument("--model-only", action="store_true",
+                        help="check only the figures taken from the model, before any simulation")
+    args = parser.parse_args()
+    sys.exit(0 if Checker(args.outdir, args.model_only).run() else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,528 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import tcn_float  # noqa: E402
+import tcn_model as model  # noqa: E402
+import tcn_scene as scene  # noqa: E402
+from tcn_regs import registers  # noqa: E402
+
+MODES = {"video": model.MODE_VIDEO, "burst": model.MODE_BURST, "bracket": model.MODE_BRACKET}
+FRAME_FIELDS = ("gain", "exp_index", "black", "noise_a", "noise_b")
+DEFAULT_NOISE = {"photon_gain": 0.5, "read_noise": 2.0}
+NOISELESS_B = 16
+LEAD_GAP = 32
+FRAME_GAP = 16
+
+IN_BASE = 0x1000_0000
+OUT_BASE = 0x4000_0000
+STATS_BASE = 0x7000_0000
+JOB_SPACING = 0x0400_0000
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def up256(n):
+    return (n + 255) // 256 * 256
+
+
+def per_frame(value, frames, channels=False):
+    if not isinstance(value, list):
+        value = [value] * 4 if channels else value
+    if channels:
+        if not isinstance(value[0], list):
+            value = [value] * frames
+        value = [list(v) for v in value]
+    elif not isinstance(value, list):
+        value = [value] * frames
+    return list(value)
+
+
+def apply_fields(desc, fields):
+    frames = fields.get("frames", desc.frames)
+    for key, value in fields.items():
+        if key == "mode":
+            desc.mode = MODES[value] if isinstance(value, str) else int(value)
+        elif key in FRAME_FIELDS:
+            channels = key in ("black", "noise_a", "noise_b")
+            values = per_frame(value, max(frames, 1), channels)
+            for f, entry in enumerate(values[:8]):
+                setting = [number(v) for v in entry] if channels else number(entry)
+                setattr(desc.frame[f], key, setting)
+        elif key == "dn_strength":
+            desc.dn_strength = [number(v) for v in value]
+        elif hasattr(desc, key) and key != "frame":
+            setattr(desc, key, number(value))
+        else:
+            raise KeyError(f"unknown descriptor field {key}")
+
+
+class Job:
+    def __init__(self, index, spec, case_seed):
+        self.index = index
+        self.spec = spec
+        self.rng = np.random.default_rng([case_seed, index])
+        fields = dict(spec.get("desc", {}))
+        desc = model.Descriptor()
+        desc.job_id = 0x100 + index
+        desc.pedestal = 64
+        desc.clip = 4000
+        frames = fields.get("frames", 2)
+        base = {
+            "frames": frames,
+            "mode": fields.get("mode", "burst"),
+            "gain": fields.get("gain", 256),
+            "black": fields.get("black", 64),
+        }
+        apply_fields(desc, base)
+        for fs in desc.frame[frames:]:
+            fs.gain = 0
+            fs.black = [0, 0, 0, 0]
+        apply_fields(desc, {k: v for k, v in fields.items() if k not in base})
+
+        self.scene_spec = spec.get("scene", {})
+        noise = self.scene_spec.get("noise", DEFAULT_NOISE)
+        self.noise = noise or {}
+        for f in range(desc.frames):
+            if "noise_a" not in fields or "noise_b" not in fields:
+                if noise:
+                    a, b = scene.noise_model(desc.frame[f].gain, noise.get("photon_gain"),
+                                             noise.get("read_noise", 0.0))
+                else:
+                    a, b = 0, NOISELESS_B
+                if "noise_a" not in fields:
+                    desc.frame[f].noise_a = [a] * 4
+                if "noise_b" not in fields:
+                    desc.frame[f].noise_b = [b] * 4
+
+        lay = model.layout(desc.width, desc.height, desc.pyramid)
+        if "in_base" not in fields:
+            desc.in_base = IN_BASE + index * JOB_SPACING
+        if "out_base" not in fields:
+            desc.out_base = OUT_BASE + index * JOB_SPACING
+        if "stats_base" not in fields:
+            desc.stats_base = STATS_BASE + index * (JOB_SPACING >> 4)
+        if "frame_pitch" not in fields:
+            desc.frame_pitch = up256(lay.region)
+        if "out_stride" not in fields:
+            desc.out_stride = model.up64(4 * desc.width)
+        if "ceiling" not in fields:
+            desc.ceiling = max(0, min(0xFFFF, desc.software_ceiling()))
+        self.desc = desc
+        self.make_captures()
+
+    def make_captures(self):
+        desc = self.desc
+        spec = self.scene_spec
+        self.scene = scene.make_scene(spec, desc.width, desc.height, desc.bayer, self.rng)
+
+        entries = spec.get("captures") or [{"frame": f} for f in range(desc.frames)]
+        self.captures = []
+        self.capture_frames = []
+        for n, entry in enumerate(entries):
+            frame = entry.get("frame", min(n, desc.frames - 1))
+            gain = desc.frame[frame].gain
+            capture = scene.Capture(
+                exposure=float(entry.get("exposure", 256.0 / gain if gain else 1.0)),
+                exp_index=int(entry.get("exp_index", desc.frame[frame].exp_index)),
+                shift=tuple(entry.get("shift", (0, 0))),
+                region_shifts=[tuple(r) for r in entry.get("region_shifts", [])],
+                offset_rects=[tuple(r) for r in entry.get("offset_rects", [])])
+            reject = spec.get("reject_rect")
+            if reject and frame != desc.ref_index:
+                capture.offset_rects.append(tuple(reject))
+            self.captures.append(capture)
+            self.capture_frames.append(frame)
+
+        hot = spec.get("hot_pixels", 0)
+        cold = spec.get("cold_pixels", 0)
+        _, defects = scene.inject_defects(np.zeros((desc.height, desc.width), np.int64),
+                                          self.rng, hot, cold)
+        defects += [tuple(d) for d in spec.get("defects", [])]
+        self.defects = defects
+
+        self.signals = []
+        self.raw = []
+        for capture, frame in zip(self.captures, self.capture_frames):
+            signal = scene.capture_signal(self.scene, capture)
+            raw = scene.expose(signal, desc.frame[frame].black, self.rng,
+                               self.noise.get("photon_gain"), self.noise.get("read_noise", 0.0))
+            for x, y, value in defects:
+                raw[y, x] = value
+            self.signals.append(signal)
+            self.raw.append(raw)
+
+
+class StreamWriter:
+    def __init__(self, rng, junk, beat_gap_pct=0):
+        self.rng = rng
+        self.junk = junk
+        self.beat_gap_pct = beat_gap_pct
+        self.items = []
+
+    def gap(self, cycles):
+        if cycles > 0:
+            self.items.append(model.Gap(int(cycles)))
+
+    def beats(self, pixels, sof_exposure=None, last=True):
+        pixels = np.asarray(pixels, dtype=np.int64).reshape(-1, 2)
+        count = len(pixels)
+        if count == 0:
+            return
+        tdata = (pixels[:, 0] & 0xFFF) | (pixels[:, 1] & 0xFFF) << 16
+        tuser = np.zeros(count, dtype=np.int64)
+        if self.junk:
+            tdata |= self.rng.integers(0, 16, count) << 12 | self.rng.integers(0, 16, count) << 28
+            tuser |= self.rng.integers(0, 8, count) << 1
+        if sof_exposure is not None:
+            tuser[0] = 1 | sof_exposure << 1
+        tlast = np.zeros(count, dtype=np.int64)
+        tlast[-1] = 1 if last else 0
+
+        cuts = [0, count]
+        if self.beat_gap_pct:
+            inside = np.flatnonzero(self.rng.random(count - 1) < self.beat_gap_pct / 100.0) + 1
+            cuts = [0] + inside.tolist() + [count]
+        for n, (start, stop) in enumerate(zip(cuts[:-1], cuts[1:])):
+            if n:
+                self.gap(int(self.rng.integers(1, 5)))
+            self.items.append(model.Beats(tdata[start:stop].astype(np.uint32),
+                                          tuser[start:stop].astype(np.uint8),
+                                          tlast[start:stop].astype(np.uint8)))
+
+    def frame(self, raw, exposure, faults, line_gap):
+        height, width = raw.shape
+        per_line = width // 2
+        rows = [raw[y] for y in range(height)]
+        lengths = [per_line] * height
+        lasts = [True] * height
+        stop_gap = 0
+        for fault in faults:
+            kind = fault["type"]
+            if kind == "short_line":
+                lengths[fault["line"]] = fault["beats"]
+            elif kind == "long_line":
+                line = fault["line"]
+                extra = self.rng.integers(0, 4096, 2 * fault["extra"])
+                rows[line] = np.concatenate([rows[line], extra])
+                lengths[line] = per_line + fault["extra"]
+            elif kind == "few_lines":
+                rows, lengths, lasts = rows[:fault["lines"]], lengths[:fault["lines"]], \
+                    lasts[:fault["lines"]]
+            elif kind == "many_lines":
+                for _ in range(fault["extra"]):
+                    rows.append(self.rng.integers(0, 4096, width))
+                    lengths.append(per_line)
+                    lasts.append(True)
+            elif kind == "sof_in_line":
+                line = fault["line"]
+                rows, lengths, lasts = rows[:line + 1], lengths[:line + 1], lasts[:line + 1]
+                lengths[line] = fault["beats"]
+                lasts[line] = False
+            elif kind == "stop":
+                line = fault["line"]
+                rows, lengths, lasts = rows[:line], lengths[:line], lasts[:line]
+                stop_gap = fault["gap"]
+            else:
+                raise KeyError(f"unknown fault {kind}")
+
+        for y, (row, length, last) in enumerate(zip(rows, lengths, lasts)):
+            if y and line_gap:
+                self.gap(line_gap)
+            self.beats(row[:2 * length], exposure if y == 0 else None, last)
+        self.gap(stop_gap)
+
+    def text(self):
+        lines = []
+        for item in self.items:
+            if isinstance(item, model.Gap):
+                lines.append(f"GAP {item.cycles}")
+                continue
+            lines.extend(f"{d:08x} {u:x} {t:x}" for d, u, t in
+                         zip(item.tdata.tolist(), item.tuser.tolist(), item.tlast.tolist()))
+        return "\n".join(lines) + "\n"
+
+
+class CaseBuilder:
+    def __init__(self, case, outdir):
+        self.case = case
+        self.outdir = Path(outdir)
+        self.seed = int(case.get("seed", 1))
+        self.rng = np.random.default_rng(self.seed)
+        self.regs = registers()
+        self.jobs = [Job(n, spec, self.seed) for n, spec in enumerate(case["jobs"])]
+        self.model = model.CaseModel()
+        self.apb = []
+        self.streams = []
+        self.accepted_jobs = []
+        self.irq_causes = 0
+        self.max_cycles = self.estimate_cycles()
+
+    def estimate_cycles(self):
+        config = self.case.get("config", {})
+        slowest = min(config.get("aw_ready_pct", 60), config.get("w_ready_pct", 60),
+                      config.get("ar_ready_pct", 60), 60) / 100.0
+        work = 0
+        for job in self.jobs:
+            d = job.desc
+            pixels = d.width * d.height
+            work += len(job.captures) * (pixels // 2 + d.height * 8) + d.line_timeout * 2
+            work += int(d.frames * pixels / slowest) + d.frames * 4000
+        return 4 * work + 100_000
+
+    # apb
+
+    def write(self, address, value, error=False):
+        self.apb.append(f"{'WE' if error else 'W'} {address:03x} {value & 0xFFFFFFFF:08x}")
+
+    def read(self, address, value, mask=0xFFFFFFFF):
+        self.apb.append(f"R {address:03x} {value & mask:08x} {mask:08x}")
+
+    def poll(self, address, mask, value):
+        self.apb.append(f"POLL {address:03x} {mask:08x} {value:08x} {self.max_cycles}")
+
+    # timeline steps
+
+    def push(self, step):
+        job = self.jobs[step["push"]]
+        desc = job.desc.copy()
+        apply_fields(desc, step.get("set", {}))
+        outcome = self.model.push(desc)
+        if "code" in step and step["code"] != outcome.code:
+            raise ValueError(f"push of job {job.index} gives code {outcome.code}, "
+                             f"case expects {step['code']}")
+        r = self.regs
+        self.apb.append(f"# push job {job.index} id {desc.job_id:04x}")
+        for address, value in desc.register_writes(r):
+            self.write(address, value)
+        self.write(r.CTRL, r.CTRL_PUSH, error=outcome.code != model.PUSH_OK)
+        self.read(r.PUSH_RESULT, outcome.code, 0xF)
+        if outcome.code != model.PUSH_OK:
+            self.read(r.IRQ_STATUS, r.IRQ_PUSH_REFUSED, r.IRQ_PUSH_REFUSED)
+            self.write(r.IRQ_STATUS, r.IRQ_PUSH_REFUSED)
+        else:
+            self.accepted_jobs.append(job)
+
+    def stream(self, step):
+        writer = StreamWriter(self.rng, step.get("junk", self.case.get("junk_bits", False)),
+                              step.get("beat_gap_pct", self.case.get("beat_gap_pct", 0)))
+        writer.gap(step.get("lead_gap", LEAD_GAP))
+        for n, item in enumerate(step["stream"]):
+            if "gap" in item:
+                writer.gap(item["gap"])
+                continue
+            if "junk_lines" in item:
+                width = self.jobs[0].desc.width
+                for _ in range(item["junk_lines"]):
+                    writer.beats(self.rng.integers(0, 4096, width), None, True)
+                continue
+            job = self.jobs[item["job"]]
+            capture = item["capture"]
+            exposure = item.get("exp", job.captures[capture].exp_index)
+            if n:
+                writer.gap(item.get("frame_gap", FRAME_GAP))
+            writer.frame(job.raw[capture], exposure, item.get("faults", []),
+                         item.get("line_gap", self.case.get("line_gap", 0)))
+        self.model.stream(writer.items)
+        index = len(self.streams)
+        self.streams.append(writer)
+        self.apb.append(f"STREAM {index}")
+        self.apb.append("STREAM_WAIT")
+
+    def wait_done(self, count):
+        r = self.regs
+        self.model.wait_done(count)
+        result = self.model.results[count - 1]
+        flags = (r.LAST_DONE_FRAME_ERROR if result.frame_error else 0) | \
+            (r.LAST_DONE_SEQUENCE_ERROR if result.sequence_error else 0)
+        self.poll(r.JOBS_DONE, 0xFFFFFFFF, count)
+        self.read(r.LAST_DONE, result.desc.job_id | flags, 0x3FFFF)
+
+    def abort(self):
+        r = self.regs
+        self.model.abort()
+        self.write(r.CTRL, r.CTRL_ABORT)
+        self.poll(r.IRQ_STATUS, r.IRQ_ABORTED, r.IRQ_ABORTED)
+        self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_DRAINING)
+
+    def clear_abort(self):
+        r = self.regs
+        self.model.clear_halt()
+        self.write(r.IRQ_STATUS, r.IRQ_ABORTED)
+        self.read(r.STATUS, 0, r.STATUS_HALTED | r.STATUS_DRAINING)
+
+    def default_timeline(self):
+        steps = [{"push": n} for n in range(len(self.jobs))]
+        items = [{"job": job.index, "capture": c} for job in self.jobs
+                 for c in range(len(job.captures))]
+        steps.append({"stream": items})
+        steps.append({"wait_done": len(self.jobs)})
+        return steps
+
+    def run_timeline(self):
+        r = self.regs
+        self.read(r.ID, r.ID_VALUE)
+        self.read(r.VERSION, r.VERSION_VALUE)
+        for step in self.case.get("timeline") or self.default_timeline():
+            if "push" in step:
+                self.push(step)
+            elif "stream" in step:
+                self.stream(step)
+            elif "wait_done" in step:
+                self.wait_done(step["wait_done"])
+            elif "abort" in step:
+                self.abort()
+            elif "clear_abort" in step:
+                self.clear_abort()
+            elif "delay" in step:
+                self.apb.append(f"DELAY {step['delay']}")
+            elif "check_queue" in step:
+                self.read(r.STATUS, self.model.queue_count(), r.STATUS_QUEUE_COUNT_MASK)
+            elif "mark" in step:
+                self.apb.append(f"MARK {step['mark']}")
+            else:
+                raise KeyError(f"unknown step {step}")
+
+        accepted = len(self.model.accepted)
+        if len(self.model.results) != accepted:
+            raise ValueError("every accepted job must be waited for in the timeline")
+        self.final_checks()
+        self.apb.append("END")
+
+    def final_checks(self):
+        r = self.regs
+        ingest = self.model.ingest
+        results = self.model.results
+        self.read(r.JOBS_DONE, len(results))
+        self.read(r.FRAMES_DROPPED, ingest.frames_dropped)
+        self.read(r.SEQ_ERRORS, ingest.seq_errors)
+        self.read(r.FRAME_ERRORS, ingest.frame_errors)
+        self.read(r.AXI_ERRORS, 0)
+        self.read(r.PROTO_ERRORS, 0)
+        if results:
+            self.read(r.LAST_INGESTED, results[-1].desc.job_id, 0xFFFF)
+        self.read(r.STATUS, 0, r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY
+                  | r.STATUS_MERGE_BUSY | r.STATUS_HALTED | r.STATUS_DRAINING)
+
+        causes = 0
+        if results:
+            causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
+        if ingest.frame_errors:
+            causes |= r.IRQ_FRAME_ERROR
+        if ingest.seq_errors:
+            causes |= r.IRQ_SEQUENCE_ERROR
+        if ingest.frames_dropped:
+            causes |= r.IRQ_FRAME_DROPPED
+        mask = 0x1FF & ~(r.IRQ_ABORTED | r.IRQ_PUSH_REFUSED)
+        self.read(r.IRQ_STATUS, causes, mask)
+
+    # files
+
+    def config_text(self):
+        config = self.case.get("config", {})
+        values = {
+            "seed": self.seed,
+            "rd_latency": config.get("rd_latency", 80),
+            "wr_latency": config.get("wr_latency", 80),
+            "reorder": config.get("reorder", 1),
+            "ar_ready_pct": config.get("ar_ready_pct", int(self.rng.integers(60, 101))),
+            "aw_ready_pct": config.get("aw_ready_pct", int(self.rng.integers(60, 101))),
+            "w_ready_pct": config.get("w_ready_pct", int(self.rng.integers(60, 101))),
+            "max_cycles": self.max_cycles,
+        }
+        lines = [f"{key} {value}" for key, value in values.items()]
+        for channel, burst, resp in config.get("errors", []):
+            lines.append(f"error {channel} {burst} {resp}")
+        if self.case.get("dump_out", True):
+            for n, result in enumerate(self.model.results):
+                d = result.desc
+                lines.append(f"dump_out {n} {d.out_base} {d.width} {d.height} {d.out_stride}")
+        return "\n".join(lines) + "\n"
+
+    def expect_text(self):
+        lines = [f"# {self.model.memory.byte_count()} bytes"]
+        lines.extend(f"{address:010x} {data.hex()}" for address, data in self.model.memory.runs())
+        return "\n".join(lines) + "\n"
+
+    def ideal_bytes(self, desc):
+        lay = model.layout(desc.width, desc.height, desc.pyramid)
+        raw = desc.frames * (3 * desc.width // 2) * desc.height
+        levels = 0
+        if desc.pyramid:
+            levels = desc.frames * 2 * (lay.w1 * lay.h1 + lay.w2 * lay.h2 + lay.w3 * lay.h3)
+        cols, rows = model.tile_grid(desc)
+        stats = 32 * cols * rows if desc.stats else 0
+        return 2 * raw + 2 * levels + 4 * desc.width * desc.height + stats
+
+    def metadata(self):
+        arrays = {}
+        jobs = []
+        for n, result in enumerate(self.model.results):
+            d = result.desc
+            merged = result.merge
+            arrays[f"out_{n}"] = merged.output
+            arrays[f"float_{n}"] = tcn_float.float_merge(d, result.stored, merged.weights,
+                                                         merged.fallback)
+            reference = result.stored[d.ref_index]
+            arrays[f"ref_stored_{n}"] = reference
+            job = next(j for j in self.accepted_jobs if j.desc.job_id == d.job_id)
+            if d.ref_index < len(job.signals):
+                truth = 16.0 * job.signals[d.ref_index] * d.frame[d.ref_index].gain / 256.0
+                arrays[f"truth_{n}"] = np.clip(truth, 0, model.OUT_MAX)
+            jobs.append({
+                "job_id": d.job_id,
+                "frames": d.frames,
+                "width": d.width,
+                "height": d.height,
+                "ref_index": d.ref_index,
+                "ref_gain": d.frame[d.ref_index].gain,
+                "pedestal": d.pedestal,
+                "clip": d.clip,
+                "out_base": d.out_base,
+                "out_stride": d.out_stride,
+                "ideal_bytes": self.ideal_bytes(d),
+            })
+        meta = {
+            "name": self.case.get("name", self.outdir.name),
+            "jobs": jobs,
+            "checks": self.case.get("checks", {}),
+            "expected_bytes": self.model.memory.byte_count(),
+            "arrays": "case_meta.npz",
+        }
+        return meta, arrays
+
+    def build(self):
+        self.run_timeline()
+        self.outdir.mkdir(parents=True, exist_ok=True)
+        (self.outdir / "apb.txt").write_text("\n".join(self.apb) + "\n")
+        for n, writer in enumerate(self.streams):
+            (self.outdir / f"stream_{n}.txt").write_text(writer.text())
+        (self.outdir / "config.txt").write_text(self.config_text())
+        (self.outdir / "expect.txt").write_text(self.expect_text())
+        meta, arrays = self.metadata()
+        np.savez_compressed(self.outdir / "case_meta.npz", **arrays)
+        (self.outdir / "case_meta.json").write_text(json.dumps(meta, indent=2) + "\n")
+        return meta
+
+
+def main():
+    parser = argparse.ArgumentParser(description="build a top-level case")
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    args = parser.parse_args()
+    case = json.loads(Path(args.case).read_text())
+    case.setdefault("name", Path(args.case).stem)
+    meta = CaseBuilder(case, args.outdir).build()
+    print(f"{meta['name']}: {len(meta['jobs'])} jobs, {meta['expected_bytes']} bytes expected")
+
+
+if __name__ == "__main__":
+    main()

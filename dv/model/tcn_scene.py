@@ -1,0 +1,133 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+RAW_MAX = 4095
+
+# relative response of red, green and blue sites
+COLOR_RESPONSE = (0.55, 1.0, 0.45)
+
+
+def bayer_colors(height, width, bayer):
+    layouts = {
+        0: ((0, 1), (1, 2)),
+        1: ((1, 0), (2, 1)),
+        2: ((1, 2), (0, 1)),
+        3: ((2, 1), (1, 0)),
+    }
+    quad = np.array(layouts[bayer])
+    y, x = np.mgrid[0:height, 0:width]
+    return quad[y % 2, x % 2]
+
+
+def smooth_texture(height, width, rng, low, high, waves=6):
+    y, x = np.mgrid[0:height, 0:width].astype(np.float64)
+    image = np.zeros((height, width))
+    for _ in range(waves):
+        fx, fy = rng.uniform(-0.08, 0.08, size=2)
+        phase = rng.uniform(0, 2 * np.pi)
+        image += rng.uniform(0.3, 1.0) * np.sin(2 * np.pi * (fx * x + fy * y) + phase)
+    for _ in range(3):
+        cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+        radius = rng.uniform(4, max(6, min(width, height) / 3))
+        image += rng.uniform(-1, 1) * np.exp(-((x - cx) ** 2 + (y - cy) ** 2) / (2 * radius ** 2))
+    image -= image.min()
+    span = image.max()
+    if span > 0:
+        image /= span
+    return low + (high - low) * image
+
+
+@dataclass
+class Capture:
+    exposure: float = 1.0
+    exp_index: int = 0
+    shift: tuple = (0, 0)
+    region_shifts: list = field(default_factory=list)
+    offset_rects: list = field(default_factory=list)
+
+
+@dataclass
+class Scene:
+    # noiseless signal in DN above black at exposure 1.0
+    truth: np.ndarray
+    bayer: int = 0
+
+
+def make_scene(spec, width, height, bayer, rng):
+    kind = spec.get("texture", "smooth")
+    low, high = spec.get("level", [200, 3000])
+    if kind == "flat":
+        base = np.full((height, width), float(low))
+    elif kind == "ramp":
+        base = np.linspace(low, high, width)[None, :].repeat(height, axis=0)
+    else:
+        base = smooth_texture(height, width, rng, low, high)
+
+    if spec.get("color", True):
+        response = np.array(COLOR_RESPONSE)[bayer_colors(height, width, bayer)]
+        base = base * response
+
+    y, x = np.mgrid[0:height, 0:width]
+    for cx, cy, radius, value in spec.get("highlights", []):
+        inside = (x - cx) ** 2 + (y - cy) ** 2 <= radius ** 2
+        base = np.where(inside, float(value), base)
+    for x0, y0, x1, y1, value in spec.get("rects", []):
+        base[y0:y1, x0:x1] = float(value)
+    return Scene(base, bayer)
+
+
+def shifted(image, dx, dy):
+    if dx % 2 or dy % 2:
+        raise ValueError("shifts must be even to keep the Bayer phase")
+    return np.roll(image, (dy, dx), axis=(0, 1))
+
+
+def capture_signal(scene, capture):
+    signal = shifted(scene.truth, *capture.shift)
+    for x0, y0, x1, y1, dx, dy in capture.region_shifts:
+        moved = shifted(scene.truth, dx, dy)
+        signal[y0:y1, x0:x1] = moved[y0:y1, x0:x1]
+    signal = signal * capture.exposure
+    for x0, y0, x1, y1, delta in capture.offset_rects:
+        signal[y0:y1, x0:x1] += delta
+    return signal
+
+
+def expose(signal, black, rng, photon_gain=None, read_noise=0.0):
+    height, width = signal.shape
+    channel = 2 * (np.arange(height)[:, None] % 2) + (np.arange(width)[None, :] % 2)
+    black_map = np.asarray(black, dtype=np.float64)[channel]
+    mean = np.maximum(signal, 0.0)
+    if photon_gain:
+        electrons = rng.poisson(mean / photon_gain)
+        value = electrons * photon_gain
+    else:
+        value = mean
+    if read_noise:
+        value = value + rng.normal(0.0, read_noise, size=signal.shape)
+    return np.clip(np.rint(value + black_map), 0, RAW_MAX).astype(np.int64)
+
+
+def inject_defects(raw, rng, hot=0, cold=0, margin=0):
+    height, width = raw.shape
+    out = raw.copy()
+    positions = []
+    count = hot + cold
+    if count == 0:
+        return out, positions
+    ys = rng.integers(margin, height - margin, size=count)
+    xs = rng.integers(margin, width - margin, size=count)
+    for n, (y, x) in enumerate(zip(ys, xs)):
+        value = RAW_MAX if n < hot else 0
+        out[y, x] = value
+        positions.append((int(x), int(y), int(value)))
+    return out, positions
+
+
+def noise_model(gain, photon_gain, read_noise):
+    # variance of a scaled alternate at reference mean m, as A (Q8.8) and B
+    relative = gain / 256.0
+    a = int(round(256 * relative * (photon_gain or 0.0)))
+    b = int(round(relative * relative * read_noise * read_noise))
+    return min(a, 0xFFFF), min(max(b, 0), 0xFFFF)

@@ -1,0 +1,532 @@
+#!/usr/bin/env python3
+import sys
+import time
+import traceback
+from fractions import Fraction
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import tcn_model as model  # noqa: E402
+from tcn_float import error_figures, float_merge  # noqa: E402
+import tcn_scene as scene  # noqa: E402
+from tcn_regs import registers  # noqa: E402
+
+
+def burst_descriptor(frames=4, width=64, height=64, **fields):
+    desc = model.Descriptor(mode=model.MODE_BURST, frames=frames, width=width, height=height)
+    desc.pedestal = 64
+    desc.clip = 3500
+    desc.k = 16
+    for f in range(frames):
+        desc.frame[f].gain = 256
+        desc.frame[f].black = [64, 64, 64, 64]
+        desc.frame[f].noise_a = [128] * 4
+        desc.frame[f].noise_b = [4] * 4
+    for key, value in fields.items():
+        setattr(desc, key, value)
+    lay = model.layout(width, height, desc.pyramid)
+    desc.in_base = 0x1000_0000
+    desc.frame_pitch = (lay.region + 255) // 256 * 256
+    desc.out_base = 0x4000_0000
+    desc.out_stride = model.up64(4 * width)
+    desc.stats_base = 0x7000_0000
+    return desc
+
+
+def reference_output(stored, desc):
+    scaled = (stored - desc.pedestal) * desc.frame[desc.ref_index].gain
+    return np.clip((scaled + 8) // 16, 0, model.OUT_MAX)
+
+
+# normalization
+
+def test_normalize_against_fractions():
+    rng = np.random.default_rng(11)
+    w = np.arange(1, 2049, dtype=np.int64)
+    limit = (1 << 35) - 1
+    cases = []
+    for target in (1, 2, 1000, 65535, (1 << 20) - 2, (1 << 20) - 1, 1 << 20):
+        for offset in (-1, 0, 1):
+            cases.append(16 * w * target - 8 * w + offset)
+    for _ in range(8):
+        cases.append(rng.integers(-limit, limit, size=w.shape))
+        cases.append(16 * w * rng.integers(0, 1 << 20, size=w.shape) + rng.integers(-8, 8) * w)
+    checked = 0
+    for s in cases:
+        s = np.clip(s, -limit - 1, limit)
+        got = model.normalize(s, w)
+        for si, wi, gi in zip(s.tolist(), w.tolist(), got.tolist()):
+            if si <= 0:
+                want = 0
+            else:
+                want = min((1 << 20) - 1, int(Fraction(si, 16 * wi) + Fraction(1, 2)))
+            assert gi == want, f"S={si} W={wi}: model {gi}, exact {want}"
+            checked += 1
+    assert checked >= 2048 * 30
+
+
+# weights
+
+def test_weight_range_and_shape():
+    rng = np.random.default_rng(5)
+    count = 1_000_000
+    d = rng.integers(0, 65536, count)
+    d[: count // 2] = rng.integers(0, 200, count // 2)
+    m = rng.integers(0, 65536, count)
+    a = rng.integers(0, 65536, count)
+    b = rng.integers(0, 65536, count)
+    k = rng.integers(0, 256, count)
+    w = model.weight(d, m, a, b, k)
+    assert w.min() >= 0 and w.max() <= 256
+
+    var = np.maximum(1, ((a * m) >> 8) + b)
+    ideal = 256.0 * (k / 16.0) * d.astype(np.float64) ** 2 / var
+    expected = np.where(d == 0, 256.0, np.maximum(0.0, 256.0 - ideal))
+    # truncation lowers t by at most one unit of p1, one final step and the mantissa error
+    q = d * d
+    sq = np.where(q > 0, model.msb(np.maximum(q, 1)) - 15, 0)
+    p1_step = k * np.exp2(sq - model.msb(var) + 4)
+    deviation = w - expected
+    close = (deviation >= -1.0) & (deviation <= 1.0 + p1_step + 0.006 * ideal)
+    assert close.all(), f"{np.count_nonzero(~close)} weights stray from 256 - 256 K d^2 / var"
+
+
+def test_weight_by_hand():
+    # var 504, i 248, R 33255, p1 50, p2 400, t 25
+    assert int(model.weight(10, 1000, 128, 4, 8)) == 231
+    assert int(model.weight(0, 5000, 300, 9, 255)) == 256
+    assert int(model.weight(5000, 0, 0, 0, 16)) == 0
+
+    # q is normalized to 16 bits, so q 1 over var 1 at K 1.0 still removes most of the weight
+    assert int(model.weight(1, 0, 0, 1, 16)) == 1
+    assert int(model.weight(2, 0, 0, 1, 16)) == 0
+    assert model.RECIP[0] == 65408 and model.RECIP[255] == 32800
+
+
+# invariants
+
+def test_static_noiseless_burst_returns_input():
+    rng = np.random.default_rng(3)
+    for frames, reference in ((2, 0), (4, 3), (8, 5)):
+        desc = burst_descriptor(frames, 96, 64, ref_index=reference)
+        image = rng.integers(0, 4096, (64, 96))
+        image[10:20, 10:40] = 4095
+        stored = [image.copy() for _ in range(frames)]
+        result = model.merge(desc, stored)
+        assert (result.output == reference_output(image, desc)).all()
+        assert result.reference_clipped.any()
+
+
+def test_rejected_alternates_return_reference():
+    rng = np.random.default_rng(4)
+    for frames, reference in ((2, 1), (5, 0), (8, 7)):
+        desc = burst_descriptor(frames, 64, 96, ref_index=reference, clip=4095)
+        image = rng.integers(100, 1500, (96, 64))
+        stored = []
+        for f in range(frames):
+            stored.append(image if f == reference else np.clip(image + 1200 + 50 * f, 0, 4095))
+        result = model.merge(desc, stored)
+        alternates = [f for f in range(frames) if f != reference]
+        assert (result.weights[alternates] == 0).all()
+        assert (result.output == reference_output(image, desc)).all()
+
+
+def test_clip_rules_and_fallback():
+    desc = burst_descriptor(3, 64, 64, mode=model.MODE_BRACKET, ref_index=0, clip=3000)
+    desc.frame[1].gain = 512
+    desc.frame[2].gain = 1024
+    base = np.full((64, 64), 1000)
+    stored = [base.copy(), base // 2 + 32, base // 4 + 48]
+    stored[0][:, :32] = 4000
+    stored[1][:, :16] = 4000
+    stored[2][:, :8] = 4000
+    result = model.merge(desc, stored)
+    assert (result.weights[0][:, :32] == 0).all()
+    assert (result.weights[1][:, 16:32] == 256).all()
+    assert (result.weights[1][:, :16] == 0).all()
+    assert (result.weights[2][:, :8] == 0).all()
+    scaled = (4000 - 64) * 1024
+    assert (result.output[:, :8] == (scaled + 8) // 16).all()
+    assert result.fallback == 2
+
+
+def test_float_model_agrees():
+    rng = np.random.default_rng(8)
+    desc = burst_descriptor(4, 64, 64, mode=model.MODE_BRACKET, clip=3800)
+    for f, gain in enumerate((256, 512, 384, 1024)):
+        desc.frame[f].gain = gain
+    truth = rng.uniform(50, 3000, (64, 64))
+    stored = [np.clip(np.rint(truth * 256 / desc.frame[f].gain + rng.normal(0, 3, truth.shape))
+                      + 64 - 64 + 64, 0, 4095).astype(np.int64) for f in range(4)]
+    result = model.merge(desc, stored)
+    reference = float_merge(desc, stored, result.weights, result.fallback)
+    figures = error_figures(result.output, reference)
+    assert figures["max"] <= 0.5 + 1e-9 and figures["within_1"] == 1.0, figures
+
+
+def scalar_merge(desc, stored):
+    h, w = desc.height, desc.width
+    ref = desc.ref_index
+
+    def at(image, y, x):
+        y = y % 2 if y < 0 else (h - 2 + y % 2 if y >= h else y)
+        x = x % 2 if x < 0 else (w - 2 + x % 2 if x >= w else x)
+        return int(image[y][x])
+
+    def scaled(f, y, x):
+        return (at(stored[f], y, x) - desc.pedestal) * desc.frame[f].gain
+
+    def mean9(total):
+        return min(65535, ((total >> 8) * 7282) >> 16)
+
+    out = np.zeros((h, w), dtype=np.int64)
+    for y in range(h):
+        for x in range(w):
+            c = 2 * (y % 2) + x % 2
+            taps = [(y + a, x + b) for a in (-2, 0, 2) for b in (-2, 0, 2)]
+            clipped = [int(stored[f][y][x]) + desc.frame[f].black[c] - desc.pedestal > desc.clip
+                       for f in range(desc.frames)]
+            m = mean9(max(sum(scaled(ref, ty, tx) for ty, tx in taps), 0))
+            s_total = w_total = 0
+            for f in range(desc.frames):
+                if f == ref:
+                    wf = 0 if clipped[f] else 256
+                elif clipped[f]:
+                    wf = 0
+                elif clipped[ref]:
+                    wf = 256
+                else:
+                    d9 = sum(scaled(f, ty, tx) - scaled(ref, ty, tx) for ty, tx in taps)
+                    d = mean9(abs(d9))
+                    var = max(1, ((desc.frame[f].noise_a[c] * m) >> 8) + desc.frame[f].noise_b[c])
+                    q = d * d
+                    ev = var.bit_length() - 1
+                    i = (var << 8 >> ev) & 255
+                    recip = int(Fraction(1 << 25, 513 + 2 * i) + Fraction(1, 2))
+                    sq = q.bit_length() - 1 - 15 if q else 0
+                    qm = q >> sq if sq >= 0 else q << -sq
+                    p2 = (qm * recip >> 16) * desc.k
+                    e = sq - ev + 4
+                    t = p2 << e if e >= 0 else p2 >> -e
+                    wf = 256 if q == 0 else (256 - t if t < 256 else 0)
+                s_total += wf * scaled(f, y, x)
+                w_total += wf
+            if w_total == 0:
+                gains = [desc.frame[f].gain for f in range(desc.frames)]
+                order = [ref] + [f for f in range(desc.frames) if f != ref]
+                best = next(f for f in order if gains[f] == max(gains))
+                out[y, x] = min(max((scaled(best, y, x) + 8) // 16, 0), (1 << 20) - 1)
+            elif s_total <= 0:
+                out[y, x] = 0
+            else:
+                out[y, x] = min((1 << 20) - 1, (s_total + 8 * w_total) // (16 * w_total))
+    return out
+
+
+def test_merge_against_scalar_loop():
+    rng = np.random.default_rng(21)
+    desc = burst_descriptor(3, 38, 34, mode=model.MODE_BRACKET, ref_index=1, clip=3000, k=23)
+    for f, gain in enumerate((256, 700, 128)):
+        desc.frame[f].gain = gain
+        desc.frame[f].black = [64, 60, 70, 66]
+        desc.frame[f].noise_a = [100 + f, 200, 300, 400]
+        desc.frame[f].noise_b = [9, 1, 30, 200 + f]
+    base = rng.uniform(0, 3000, (34, 38))
+    stored = []
+    for f in range(3):
+        frame = base * 256 / desc.frame[f].gain + 64 + rng.normal(0, 6, base.shape)
+        frame[5:9, 5:12] = 4095
+        stored.append(np.clip(np.rint(frame), 0, 4095).astype(np.int64))
+    stored[2][20:30, 0:4] = 4095
+    result = model.merge(desc, stored)
+    partial = (result.weights[0] > 0) & (result.weights[0] < 256)
+    assert partial.mean() > 0.3 and (result.weights.sum(axis=0) == 0).any()
+    assert (result.output == scalar_merge(desc, stored)).all()
+
+
+def test_pyramid_against_scalar_loop():
+    rng = np.random.default_rng(22)
+    desc = burst_descriptor(2, 70, 66, pyramid=1, pedestal=30)
+    desc.frame[0].gain = 900
+    desc.ceiling = 9000
+    stored = rng.integers(0, 4096, (66, 70))
+    g1, g2, g3 = model.pyramid(desc, 0, stored)
+    taps = (1, 4, 6, 4, 1)
+
+    def reduce(level, rows, cols):
+        h, w = len(level), len(level[0])
+        out = [[0] * cols for _ in range(rows)]
+        for r in range(rows):
+            for c in range(cols):
+                total = 0
+                for a in range(-2, 3):
+                    for b in range(-2, 3):
+                        y = min(max(4 * r + 1 + a, 0), h - 1)
+                        x = min(max(4 * c + 1 + b, 0), w - 1)
+                        total += taps[a + 2] * taps[b + 2] * level[y][x]
+                out[r][c] = (total + 128) // 256
+        return out
+
+    level1 = [[0] * 35 for _ in range(33)]
+    for r in range(33):
+        for c in range(35):
+            quad = sum(int(stored[2 * r + i][2 * c + j]) - 30 for i in (0, 1) for j in (0, 1))
+            level1[r][c] = min(max((quad * 900 + 512) // 1024, 0), 9000)
+    level2 = reduce(level1, 9, 9)
+    level3 = reduce(level2, 3, 3)
+    assert g1.tolist() == level1 and g2.tolist() == level2 and g3.tolist() == level3
+
+
+# layout and validation
+
+def test_layout_by_hand():
+    lay = model.layout(66, 98, True)
+    assert (lay.rs, lay.w1, lay.h1, lay.s1, lay.o1) == (128, 33, 49, 128, 12544)
+    assert (lay.w2, lay.h2, lay.s2, lay.o2) == (9, 13, 64, 18816)
+    assert (lay.w3, lay.h3, lay.s3, lay.o3, lay.region) == (3, 4, 64, 19648, 19904)
+    lay = model.layout(1024, 768, True)
+    assert (lay.rs, lay.o1, lay.s1, lay.o2, lay.s2, lay.o3, lay.region) == \
+        (1536, 1179648, 1024, 1572864, 256, 1597440, 1598976)
+    assert model.layout(1024, 768, False).region == 1536 * 768
+    lay = model.layout(64, 64, True)
+    assert (lay.rs, lay.o1, lay.o2, lay.o3, lay.region) == (128, 8192, 10240, 10752, 10880)
+
+
+def test_validation_order():
+    desc = burst_descriptor(2, 64, 64)
+    assert model.validate(desc) == model.PUSH_OK
+    assert model.validate(desc, queue_count=4, halted=True) == model.PUSH_QUEUE_FULL
+    assert model.validate(desc, halted=True) == model.PUSH_HALTED
+
+    def code(**fields):
+        trial = desc.copy()
+        for key, value in fields.items():
+            setattr(trial, key, value)
+        return model.validate(trial)
+
+    assert code(mode=3) == model.PUSH_MODE
+    assert code(mode=model.MODE_VIDEO, frames=4) == model.PUSH_MODE
+    assert code(frames=9, ref_index=9) == model.PUSH_MODE
+    assert code(ref_index=2) == model.PUSH_REF_INDEX
+    assert code(width=66, height=62, in_base=0x100) == model.PUSH_SIZE
+    assert code(mode=model.MODE_VIDEO, width=3842, frame_pitch=1 << 24) == model.PUSH_SIZE
+    assert code(out_stride=4 * 64 - 64) == model.PUSH_ALIGNMENT
+    assert code(stats_base=0x7000_0080) == model.PUSH_ALIGNMENT
+    assert code(frame_pitch=256, align=1) == model.PUSH_PITCH
+    assert code(curve=1, pedestal=100) == model.PUSH_FEATURE
+    assert code(pedestal=65) == model.PUSH_PEDESTAL
+    trial = desc.copy()
+    trial.frame[1].gain = 300
+    assert model.validate(trial) == model.PUSH_GAIN
+    trial.mode = model.MODE_BRACKET
+    assert model.validate(trial) == model.PUSH_OK
+    trial.frame[2].gain = 0
+    assert model.validate(trial) == model.PUSH_OK
+
+
+# ingest
+
+def beats_for(frame, exposure=0):
+    height, width = frame.shape
+    pairs = frame.reshape(height, width // 2, 2)
+    tdata = (pairs[..., 0] | pairs[..., 1] << 16).reshape(-1).astype(np.uint32)
+    tuser = np.zeros(len(tdata), np.uint8)
+    tuser[0] = 1 | exposure << 1
+    tlast = np.zeros((height, width // 2), np.uint8)
+    tlast[:, -1] = 1
+    return model.Beats(tdata, tuser, tlast.reshape(-1))
+
+
+def test_ingest_faults():
+    rng = np.random.default_rng(9)
+    desc = burst_descriptor(3, 64, 64, line_timeout=1000)
+    ingest = model.IngestModel()
+    ingest.push(desc)
+    frames = [rng.integers(0, 4096, (64, 64)) for _ in range(3)]
+
+    short = beats_for(frames[0])
+    keep = np.ones(len(short.tdata), bool)
+    keep[32 * 5 + 10:32 * 6] = False
+    short = model.Beats(short.tdata[keep], short.tuser[keep], short.tlast[keep].copy())
+    short.tlast[32 * 5 + 9] = 1
+    cut = beats_for(frames[1])
+    cut = model.Beats(cut.tdata[:32 * 40 + 7], cut.tuser[:32 * 40 + 7], cut.tlast[:32 * 40 + 7])
+    stop = beats_for(frames[2])
+    stop = model.Beats(stop.tdata[:32 * 50], stop.tuser[:32 * 50], stop.tlast[:32 * 50])
+    ingest.play([short, cut, stop, model.Gap(999)])
+    assert not ingest.done
+    ingest.play([model.Gap(1000)])
+
+    job = ingest.done[0]
+    assert ingest.frame_errors == 3 and job.frame_error
+    want = frames[0].copy()
+    want[5, 20:] = 0
+    assert (job.frames[0] == want).all()
+    want = frames[1].copy()
+    want[40, 14:] = 0
+    want[41:] = 0
+    assert (job.frames[1] == want).all()
+    want = frames[2].copy()
+    want[50:] = 0
+    assert (job.frames[2] == want).all()
+
+
+def test_ingest_long_and_extra_lines():
+    rng = np.random.default_rng(13)
+    desc = burst_descriptor(2, 64, 64)
+    frames = [rng.integers(0, 4096, (64, 64)) for _ in range(5)]
+    ingest = model.IngestModel()
+    ingest.play([beats_for(frames[4])])
+    assert ingest.frames_dropped == 1
+    ingest.push(desc)
+
+    long = beats_for(frames[0])
+    extra = model.Beats(np.arange(7, dtype=np.uint32), np.zeros(7, np.uint8),
+                        np.array([0, 0, 0, 0, 0, 0, 1], np.uint8))
+    insert = 32 * 3
+    long.tlast[insert - 1] = 0
+    long = model.Beats(np.concatenate([long.tdata[:insert], extra.tdata, long.tdata[insert:]]),
+                       np.concatenate([long.tuser[:insert], extra.tuser, long.tuser[insert:]]),
+                       np.concatenate([long.tlast[:insert], extra.tlast, long.tlast[insert:]]))
+    more = beats_for(frames[1])
+    surplus = beats_for(frames[2])
+    surplus.tuser[0] = 0
+    ingest.play([long, surplus, more, surplus])
+
+    job = ingest.done[0]
+    assert (job.frames[0] == frames[0]).all() and (job.frames[1] == frames[1]).all()
+    assert ingest.frame_errors == 1 and job.frame_error
+    assert ingest.job is None
+
+
+def test_exposure_match_pairing():
+    rng = np.random.default_rng(10)
+    desc = burst_descriptor(2, 64, 64, exp_match=1, mode=model.MODE_BRACKET)
+    desc.frame[0].exp_index = 2
+    desc.frame[1].exp_index = 5
+    first, second = desc.copy(), desc.copy()
+    frames = [rng.integers(0, 4096, (64, 64)) for _ in range(6)]
+    ingest = model.IngestModel()
+    ingest.push(first)
+    ingest.play([beats_for(frames[0], 5), beats_for(frames[1], 2), beats_for(frames[2], 5)])
+    ingest.push(second)
+    ingest.play([beats_for(frames[3], 2), beats_for(frames[4], 2), beats_for(frames[5], 5)])
+    assert len(ingest.done) == 2
+    assert (ingest.done[0].frames[0] == frames[1]).all()
+    assert (ingest.done[0].frames[1] == frames[2]).all()
+    assert (ingest.done[1].frames[0] == frames[4]).all()
+    assert (ingest.done[1].frames[1] == frames[5]).all()
+    assert ingest.seq_errors == 1 and ingest.done[1].sequence_error
+    assert ingest.frames_dropped == 1
+
+
+# pixel processing and memory
+
+def test_defect_replacement():
+    raw = np.full((64, 64), 1000, dtype=np.int64)
+    raw[10, 10] = 4095
+    raw[0, 1] = 0
+    raw[60, 61] = 0
+    raw[2, 2] = 2000
+    raw[63, 63] = 2000
+    out = model.correct_defects(raw, 0, 200)
+    assert out[10, 10] == 1000 and out[60, 61] == 1000 and out[2, 2] == 1000
+
+    # the outer two rows and columns count themselves among their neighbours
+    assert out[0, 1] == 0 and out[63, 63] == 2000
+    raw[20, 20] = 1150
+    assert model.correct_defects(raw, 0, 200)[20, 20] == 1150
+
+
+def test_packing_and_pyramid():
+    stored = np.array([[0x123, 0xABC, 0x001, 0xFFF]])
+    assert model.pack_raw(stored).tobytes() == bytes([0x23, 0xC1, 0xAB, 0x01, 0xF0, 0xFF])
+
+    desc = burst_descriptor(2, 64, 64, pyramid=1)
+    desc.ceiling = 3000
+    flat = np.full((64, 64), 64 + 500)
+    g1, g2, g3 = model.pyramid(desc, 0, flat)
+    assert g1.shape == (32, 32) and (g1 == 500).all()
+    assert g2.shape == (8, 8) and (g2 == 500).all() and (g3 == 500).all()
+    desc.frame[0].gain = 2048
+    g1, _, _ = model.pyramid(desc, 0, flat)
+    assert (g1 == 3000).all()
+
+
+def test_statistics_record():
+    desc = burst_descriptor(3, 66, 40, ref_index=1, stats=1)
+    image = np.full((40, 66), 800)
+    image[0:4, 0:5] = 4095
+    stored = [image, image, np.clip(image + 1500, 0, 3000)]
+    result = model.merge(desc, stored)
+    records = model.statistics(desc, result)
+    assert records.shape == (6, 8)
+    assert records[0, 0] == 20 and records[4, 0] == (1 << 24 | 1 << 16)
+    assert records[0, 1] >> 16 == 256 * (1024 - 20) // 1024
+    assert records[1, 1] >> 16 == 256
+    assert records[3, 2] == 0 and (records[:, 3:] == 0).all()
+
+
+def test_scene_noise_and_shifts():
+    signal = np.full((256, 256), 900.0)
+    first = scene.expose(signal, [64] * 4, np.random.default_rng(1), 0.5, 3.0)
+    again = scene.expose(signal, [64] * 4, np.random.default_rng(1), 0.5, 3.0)
+    assert (first == again).all()
+    variance = first.astype(np.float64).var()
+    assert abs(variance - (0.5 * 900 + 9 + 1 / 12)) < 0.05 * variance
+    assert abs(first.mean() - 964) < 0.5
+
+    truth = scene.Scene(np.arange(64 * 64, dtype=np.float64).reshape(64, 64))
+    moved = scene.capture_signal(truth, scene.Capture(shift=(4, -2),
+                                                      region_shifts=[(0, 0, 8, 8, 2, 2)]))
+    assert moved[10, 10] == truth.truth[12, 6] and moved[3, 3] == truth.truth[1, 1]
+    try:
+        scene.shifted(truth.truth, 1, 0)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("odd shift accepted")
+
+
+def test_header_parse():
+    regs = registers()
+    assert regs.DESC_CTRL == 0x100 and regs.FRAME_NOISE(7, 3) == 0x2FC
+    assert regs.DESC_DN_STRENGTH(2) == 0x128 and regs.IRQ_FRAME_DROPPED == 0x100
+    assert regs.field("DESC_SIZE_HEIGHT", 6144) == 6144 << 16
+
+
+def test_large_job_speed():
+    rng = np.random.default_rng(12)
+    desc = burst_descriptor(4, 1024, 768, stats=1, defect=1, threshold=200)
+    raw = [rng.integers(0, 4096, (768, 1024)) for _ in range(4)]
+    start = time.time()
+    memory = model.MemoryImage()
+    model.run_job(desc, raw, memory)
+    lines = sum(1 for _ in memory.runs())
+    elapsed = time.time() - start
+    assert lines > 0 and elapsed < 60, f"{elapsed:.1f} s"
+
+
+def main():
+    tests = [(name, item) for name, item in globals().items() if name.startswith("test_")]
+    passed = failed = 0
+    for name, test in tests:
+        start = time.time()
+        try:
+            test()
+        except Exception:
+            failed += 1
+            print(f"FAIL {name}")
+            traceback.print_exc()
+        else:
+            passed += 1
+            print(f"ok   {name} ({time.time() - start:.1f} s)")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,503 @@
+module tb_top;
+  import tcn_pkg::*;
+  import tcn_tb_pkg::*;
+
+  // Delays are in the default unit of 1 ps, so the clock runs at the nominal 2.60 ns.
+  localparam int unsigned HalfPeriod = 1300;
+  localparam int unsigned ResetCycles = 8;
+  localparam int unsigned ApbMaxWait = 1000;
+
+  // The testbench drives the reset from its command process and the clock has a start value.
+  // verilator lint_off SYNCASYNCNET
+  // verilator lint_off PROCASSINIT
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [63:0] cycle = '0;
+  // verilator lint_on PROCASSINIT
+  // verilator lint_on SYNCASYNCNET
+
+  // pixel stream
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [31:0] s_axis_tdata;
+  logic [3:0] s_axis_tuser;
+  logic s_axis_tlast;
+
+  // apb
+  logic s_apb_psel;
+  logic s_apb_penable;
+  logic s_apb_pwrite;
+  logic [APB_ADDR_W-1:0] s_apb_paddr;
+  logic [APB_DATA_W-1:0] s_apb_pwdata;
+  logic [3:0] s_apb_pstrb;
+  logic [2:0] s_apb_pprot;
+  logic [APB_DATA_W-1:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+  logic irq;
+
+  // axi, with attributes read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [AXI_ID_W-1:0] m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [AXI_LEN_W-1:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [AXI_ID_W-1:0] m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [AXI_ID_W-1:0] m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [AXI_LEN_W-1:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [AXI_ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // read by the bound axi checker
+  logic axi_r_stray;
+  logic axi_b_stray;
+
+  // case state
+  string case_dir;
+  case_config settings;
+  string failures[$];
+  string mark_names[$];
+  longint unsigned mark_cycles[$];
+  longint unsigned merge_starts[$];
+  longint unsigned merge_dones[$];
+  longint unsigned max_cycles = 64'd1_000_000;
+  bit commands_done;
+  string current_command;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  tcn_hdr_top u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axis_tvalid_i(s_axis_tvalid),
+      .s_axis_tready_o(s_axis_tready),
+      .s_axis_tdata_i (s_axis_tdata),
+      .s_axis_tuser_i (s_axis_tuser),
+      .s_axis_tlast_i (s_axis_tlast),
+      .s_apb_psel_i   (s_apb_psel),
+      .s_apb_penable_i(s_apb_penable),
+      .s_apb_pwrite_i (s_apb_pwrite),
+      .s_apb_paddr_i  (s_apb_paddr),
+      .s_apb_pwdata_i (s_apb_pwdata),
+      .s_apb_pstrb_i  (s_apb_pstrb),
+      .s_apb_pprot_i  (s_apb_pprot),
+      .s_apb_prdata_o (s_apb_prdata),
+      .s_apb_pready_o (s_apb_pready),
+      .s_apb_pslverr_o(s_apb_pslverr),
+      .irq_o          (irq),
+      .m_axi_arid_o   (m_axi_arid),
+      .m_axi_araddr_o (m_axi_araddr),
+      .m_axi_arlen_o  (m_axi_arlen),
+      .m_axi_arsize_o (m_axi_arsize),
+      .m_axi_arburst_o(m_axi_arburst),
+      .m_axi_arcache_o(m_axi_arcache),
+      .m_axi_arprot_o (m_axi_arprot),
+      .m_axi_arvalid_o(m_axi_arvalid),
+      .m_axi_arready_i(m_axi_arready),
+      .m_axi_rid_i    (m_axi_rid),
+      .m_axi_rdata_i  (m_axi_rdata),
+      .m_axi_rresp_i  (m_axi_rresp),
+      .m_axi_rlast_i  (m_axi_rlast),
+      .m_axi_rvalid_i (m_axi_rvalid),
+      .m_axi_rready_o (m_axi_rready),
+      .m_axi_awid_o   (m_axi_awid),
+      .m_axi_awaddr_o (m_axi_awaddr),
+      .m_axi_awlen_o  (m_axi_awlen),
+      .m_axi_awsize_o (m_axi_awsize),
+      .m_axi_awburst_o(m_axi_awburst),
+      .m_axi_awcache_o(m_axi_awcache),
+      .m_axi_awprot_o (m_axi_awprot),
+      .m_axi_awvalid_o(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready),
+      .m_axi_wdata_o  (m_axi_wdata),
+      .m_axi_wstrb_o  (m_axi_wstrb),
+      .m_axi_wlast_o  (m_axi_wlast),
+      .m_axi_wvalid_o (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_bid_i    (m_axi_bid),
+      .m_axi_bresp_i  (m_axi_bresp),
+      .m_axi_bvalid_i (m_axi_bvalid),
+      .m_axi_bready_o (m_axi_bready)
+  );
+
+  tcn_tb_axi_memory u_memory (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cycle_i        (cycle),
+      .m_axi_arid_i   (m_axi_arid),
+      .m_axi_araddr_i (m_axi_araddr),
+      .m_axi_arlen_i  (m_axi_arlen),
+      .m_axi_arvalid_i(m_axi_arvalid),
+      .m_axi_arready_o(m_axi_arready),
+      .m_axi_rid_o    (m_axi_rid),
+      .m_axi_rdata_o  (m_axi_rdata),
+      .m_axi_rresp_o  (m_axi_rresp),
+      .m_axi_rlast_o  (m_axi_rlast),
+      .m_axi_rvalid_o (m_axi_rvalid),
+      .m_axi_rready_i (m_axi_rready),
+      .m_axi_awid_i   (m_axi_awid),
+      .m_axi_awaddr_i (m_axi_awaddr),
+      .m_axi_awlen_i  (m_axi_awlen),
+      .m_axi_awvalid_i(m_axi_awvalid),
+      .m_axi_awready_o(m_axi_awready),
+      .m_axi_wdata_i  (m_axi_wdata),
+      .m_axi_wstrb_i  (m_axi_wstrb),
+      .m_axi_wlast_i  (m_axi_wlast),
+      .m_axi_wvalid_i (m_axi_wvalid),
+      .m_axi_wready_o (m_axi_wready),
+      .m_axi_bid_o    (m_axi_bid),
+      .m_axi_bresp_o  (m_axi_bresp),
+      .m_axi_bvalid_o (m_axi_bvalid),
+      .m_axi_bready_i (m_axi_bready),
+      .r_stray_o      (axi_r_stray),
+      .b_stray_o      (axi_b_stray)
+  );
+
+  tcn_tb_pixel_source u_source (
+      .clk_i          (clk),
+      .s_axis_tvalid_o(s_axis_tvalid),
+      .s_axis_tready_i(s_axis_tready),
+      .s_axis_tdata_o (s_axis_tdata),
+      .s_axis_tuser_o (s_axis_tuser),
+      .s_axis_tlast_o (s_axis_tlast)
+  );
+
+  tcn_tb_apb_host u_host (
+      .clk_i          (clk),
+      .s_apb_psel_o   (s_apb_psel),
+      .s_apb_penable_o(s_apb_penable),
+      .s_apb_pwrite_o (s_apb_pwrite),
+      .s_apb_paddr_o  (s_apb_paddr),
+      .s_apb_pwdata_o (s_apb_pwdata),
+      .s_apb_pstrb_o  (s_apb_pstrb),
+      .s_apb_pprot_o  (s_apb_pprot),
+      .s_apb_prdata_i (s_apb_prdata),
+      .s_apb_pready_i (s_apb_pready),
+      .s_apb_pslverr_i(s_apb_pslverr)
+  );
+
+  // merge stage probes
+  always @(posedge clk) begin
+    if (rst_n && u_dut.jc_mg_start) merge_starts.push_back(cycle);
+    if (rst_n && u_dut.ow_jc_done) merge_dones.push_back(cycle);
+  end
+
+  function automatic void fail(string message);
+    $display("tb: FAIL at cycle %0d: %s", cycle, message);
+    failures.push_back(message);
+  endfunction
+
+  task automatic apb_write(logic [APB_ADDR_W-1:0] address, logic [APB_DATA_W-1:0] data,
+                           bit expect_error);
+    logic [APB_DATA_W-1:0] unused;
+    logic error;
+    bit timed_out;
+    string seen;
+    u_host.transfer(1'b1, address, data, 4'hf, ApbMaxWait, unused, error, timed_out);
+    if (timed_out) fail($sformatf("APB write to %03h never completed", address));
+    else if (error != expect_error) begin
+      seen = error ? "PSLVERR, expected OKAY" : "OKAY, expected PSLVERR";
+      fail($sformatf("APB write %08h to %03h answered %s", data, address, seen));
+    end
+  endtask
+
+  task automatic apb_read(logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
+                          output bit ok);
+    logic error;
+    bit   timed_out;
+    u_host.transfer(1'b0, address, '0, 4'h0, ApbMaxWait, data, error, timed_out);
+    ok = 1'b1;
+    if (timed_out) begin
+      fail($sformatf("APB read of %03h never completed", address));
+      ok = 1'b0;
+    end else if (error) begin
+      fail($sformatf("APB read of %03h answered PSLVERR", address));
+      ok = 1'b0;
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_commands(string path);
+    int fd;
+    int line_number;
+    int problems;
+    string line;
+    string command;
+    string name;
+    logic [31:0] first;
+    logic [31:0] second;
+    logic [31:0] third;
+    logic [31:0] fourth;
+    logic [APB_DATA_W-1:0] data;
+    longint unsigned start;
+    bit ok;
+    bit matched;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+
+    forever begin
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      line = chomp(line);
+      if (is_blank(line)) continue;
+      void'($sscanf(line, "%s", command));
+      current_command = $sformatf("apb.txt:%0d '%s'", line_number, line);
+
+      case (command)
+        "W", "WE": begin
+          if ($sscanf(line, "%s %h %h", command, first, second) != 3) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          apb_write(APB_ADDR_W'(first), second, command == "WE");
+        end
+
+        "R": begin
+          if ($sscanf(line, "%s %h %h %h", command, first, second, third) != 4) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          apb_read(APB_ADDR_W'(first), data, ok);
+          if (ok && (data & third) != second) begin
+            fail($sformatf(
+                 "apb.txt:%0d: read %08h from %03h, expected %08h under mask %08h",
+                 line_number,
+                 data,
+                 APB_ADDR_W'(first),
+                 second,
+                 third
+                 ));
+          end
+        end
+
+        "POLL": begin
+          if ($sscanf(line, "%s %h %h %h %d", command, first, second, third, fourth) != 5) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start   = cycle;
+          matched = 1'b0;
+          do begin
+            apb_read(APB_ADDR_W'(first), data, ok);
+            matched = ok && (data & second) == third;
+          end while (ok && !matched && cycle - start < 64'(fourth));
+          if (ok && !matched) begin
+            fail($sformatf(
+                 "apb.txt:%0d: %03h read %08h, still not %08h under mask %08h after %0d cycles",
+                 line_number,
+                 APB_ADDR_W'(first),
+                 data,
+                 third,
+                 second,
+                 fourth
+                 ));
+          end
+        end
+
+        "WAIT_IRQ": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (!irq && cycle - start < 64'(first)) @(posedge clk);
+          if (!irq)
+            fail($sformatf("apb.txt:%0d: no interrupt within %0d cycles", line_number, first));
+        end
+
+        "DELAY": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          repeat (first) @(posedge clk);
+        end
+
+        "STREAM": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          u_source.append_file($sformatf("%s/stream_%0d.txt", case_dir, first), problems);
+          if (problems != 0) fail($sformatf("stream_%0d.txt has %0d bad lines", first, problems));
+        end
+
+        "STREAM_WAIT": begin
+          while (u_source.busy()) @(posedge clk);
+        end
+
+        "RESET": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          apply_reset(first);
+        end
+
+        "MARK": begin
+          if ($sscanf(line, "%s %s", command, name) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          mark_names.push_back(name);
+          mark_cycles.push_back(cycle);
+        end
+
+        "END": break;
+
+        default: fail($sformatf("apb.txt:%0d: unknown command '%s'", line_number, line));
+      endcase
+    end
+    $fclose(fd);
+    commands_done = 1'b1;
+  endtask
+
+  // A stray response must be counted by the block exactly once.
+  task automatic check_strays();
+    logic [APB_DATA_W-1:0] data;
+    bit ok;
+    if (u_memory.strays_pending() != 0) begin
+      fail($sformatf("%0d stray responses were never sent", u_memory.strays_pending()));
+    end
+    if (u_memory.strays_total == 0) return;
+    apb_read(APB_ADDR_W'(tcn_reg_const("PROTO_ERRORS")), data, ok);
+    if (ok && data != u_memory.strays_since_reset) begin
+      fail($sformatf("PROTO_ERRORS reads %0d after %0d strays", data, u_memory.strays_since_reset));
+    end
+  endtask
+
+  task automatic write_results(string path, longint unsigned mismatches);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $display("tb: cannot write %s", path);
+      return;
+    end
+    $fwrite(fd, "cycles %0d\n", cycle);
+    $fwrite(fd, "rd_bytes %0d\n", u_memory.rd_bytes);
+    $fwrite(fd, "wr_bytes %0d\n", u_memory.wr_bytes);
+    $fwrite(fd, "rd_bursts %0d\n", u_memory.rd_bursts);
+    $fwrite(fd, "wr_bursts %0d\n", u_memory.wr_bursts);
+    foreach (mark_names[i]) $fwrite(fd, "%s %0d\n", mark_names[i], mark_cycles[i]);
+    foreach (merge_starts[i]) $fwrite(fd, "merge_start_%0d %0d\n", i, merge_starts[i]);
+    foreach (merge_dones[i]) $fwrite(fd, "merge_done_%0d %0d\n", i, merge_dones[i]);
+    if (u_memory.strays_total != 0) $fwrite(fd, "strays %0d\n", u_memory.strays_total);
+    $fwrite(fd, "mismatches %0d\n", mismatches);
+    $fwrite(fd, "status %s\n", failures.size() == 0 ? "PASS" : "FAIL");
+    $fclose(fd);
+  endtask
+
+  task automatic finish_case(bit bus_usable);
+    longint unsigned mismatches;
+    int problems;
+
+    if (bus_usable) check_strays();
+
+    u_memory.check_image({case_dir, "/expect.txt"}, mismatches, problems);
+    if (problems != 0) fail($sformatf("expect.txt has %0d bad lines", problems));
+    if (mismatches != 0) fail($sformatf("%0d bytes differ from expect.txt", mismatches));
+    if (u_memory.protocol_notes != 0) begin
+      fail($sformatf("the memory saw %0d misplaced wlast beats", u_memory.protocol_notes));
+    end
+
+    foreach (settings.dumps[i]) begin
+      u_memory.dump_image($sformatf("%s/out_%0d.hex", case_dir, settings.dumps[i].job),
+                          settings.dumps[i]);
+    end
+
+    write_results({case_dir, "/results.txt"}, mismatches);
+    if (failures.size() != 0) begin
+      $display("tb: memory model holds %s", u_memory.traffic_state());
+      $display("tb: FAIL %s (%0d failures, first: %s)", case_dir, failures.size(), failures[0]);
+      $fatal(1, "case failed");
+    end
+    $display("tb: PASS %s in %0d cycles, %0d interleaved read beats", case_dir, cycle,
+             u_memory.read_interleaves);
+    $finish;
+  endtask
+
+  initial begin
+    int problems;
+
+    // Reset falls after time zero, so that every asynchronous reset sees an edge before the first
+    // clock.
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    u_host.idle();
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      $fatal(1, "no +case=DIR given");
+    end
+
+    // An assertion stops the simulation before the end of the case, so the result reads FAIL
+    // until the end check overwrites it.
+    begin
+      int fd;
+      fd = $fopen({case_dir, "/results.txt"}, "w");
+      if (fd != 0) begin
+        $fwrite(fd, "status FAIL\n");
+        $fclose(fd);
+      end
+    end
+
+    settings = new();
+    settings.load({case_dir, "/config.txt"});
+    foreach (settings.problems[i]) fail(settings.problems[i]);
+    max_cycles = settings.max_cycles;
+    void'($urandom(settings.seed));
+    u_memory.configure(settings);
+    u_memory.load_image({case_dir, "/mem_init.txt"}, problems);
+    if (problems != 0) fail($sformatf("mem_init.txt has %0d bad lines", problems));
+
+    apply_reset(ResetCycles);
+
+    fork
+      run_commands({case_dir, "/apb.txt"});
+    join_none
+    wait (commands_done || cycle >= max_cycles);
+
+    if (!commands_done) begin
+      fail($sformatf("watchdog after %0d cycles, stuck at %s", max_cycles, current_command));
+      finish_case(1'b0);
+    end
+    finish_case(1'b1);
+  end
+
+endmodule

@@ -1,0 +1,174 @@
+package tcn_tb_pkg;
+
+  import "DPI-C" pure function int unsigned tcn_reg_const(input string name);
+
+  localparam longint unsigned MaxReportedMismatches = 20;
+
+  typedef struct {
+    bit on_b;
+    int unsigned burst;
+    logic [1:0] resp;
+  } error_rule_t;
+
+  typedef struct {
+    bit on_b;
+    logic [3:0] id;
+    longint unsigned cycle;
+    bit sent;
+  } stray_rule_t;
+
+  typedef struct {
+    int unsigned job;
+    longint unsigned address;
+    int unsigned width;
+    int unsigned height;
+    longint unsigned stride;
+  } dump_rule_t;
+
+  // hex digit value, or -1
+  function automatic int hex_value(byte character);
+    if (character >= "0" && character <= "9") return int'(character) - int'("0");
+    if (character >= "a" && character <= "f") return int'(character) - int'("a") + 10;
+    if (character >= "A" && character <= "F") return int'(character) - int'("A") + 10;
+    return -1;
+  endfunction
+
+  // strip a trailing newline or carriage return
+  function automatic string chomp(string text);
+    int last;
+    last = text.len() - 1;
+    while (last >= 0 && (text[last] == "\n" || text[last] == 8'h0d || text[last] == " ")) last--;
+    if (last < 0) return "";
+    return text.substr(0, last);
+  endfunction
+
+  // blank lines and comments carry nothing
+  function automatic bit is_blank(string text);
+    foreach (text[i]) begin
+      if (text[i] == "#") return 1'b1;
+      if (text[i] != " " && text[i] != "\t") return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The settings class lives in the package because the memory model and the top both take it.
+  // verilator lint_off DECLFILENAME
+  // verilator lint_off UNUSEDSIGNAL
+  class case_config;
+    int unsigned seed = 1;
+    int unsigned read_latency = 1;
+    int unsigned write_latency = 1;
+    bit reorder = 1'b0;
+    int unsigned ar_ready_pct = 100;
+    int unsigned aw_ready_pct = 100;
+    int unsigned w_ready_pct = 100;
+    longint unsigned max_cycles = 64'd1_000_000;
+    error_rule_t errors[$];
+    stray_rule_t strays[$];
+    dump_rule_t dumps[$];
+    string problems[$];
+
+    function automatic void load(string path);
+      int fd;
+      int line_number;
+      string line;
+      string key;
+      string channel;
+      longint unsigned value;
+      longint unsigned first;
+      longint unsigned second;
+      longint unsigned third;
+      longint unsigned fourth;
+      int fields;
+
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        problems.push_back($sformatf("cannot open %s", path));
+        return;
+      end
+
+      forever begin
+        if ($fgets(line, fd) == 0) break;
+        line_number++;
+        line = chomp(line);
+        if (is_blank(line)) continue;
+        fields = $sscanf(line, "%s", key);
+
+        case (key)
+          "error": begin
+            error_rule_t rule;
+            fields = $sscanf(line, "%s %s %d %d", key, channel, first, second);
+            if (fields != 4 || !(channel inside {"R", "B"}) || !(second inside {2, 3})) begin
+              problems.push_back($sformatf("%s:%0d: bad error line '%s'", path, line_number, line));
+              continue;
+            end
+            rule.on_b  = channel == "B";
+            rule.burst = int'(first);
+            rule.resp  = second[1:0];
+            errors.push_back(rule);
+          end
+
+          "stray": begin
+            stray_rule_t rule;
+            fields = $sscanf(line, "%s %s %d %d", key, channel, first, second);
+            if (fields != 4 || !(channel inside {"R", "B"}) || first > 15) begin
+              problems.push_back($sformatf("%s:%0d: bad stray line '%s'", path, line_number, line));
+              continue;
+            end
+            rule.on_b = channel == "B";
+            rule.id = first[3:0];
+            rule.cycle = second;
+            rule.sent = 1'b0;
+            strays.push_back(rule);
+          end
+
+          "dump_out": begin
+            dump_rule_t rule;
+            longint unsigned fifth;
+            fields = $sscanf(line, "%s %d %d %d %d %d", key, first, second, third, fourth, fifth);
+            if (fields != 6) begin
+              problems.push_back($sformatf("%s:%0d: bad dump_out line '%s'", path, line_number, line
+                                 ));
+              continue;
+            end
+            rule.job = int'(first);
+            rule.address = second;
+            rule.width = int'(third);
+            rule.height = int'(fourth);
+            rule.stride = fifth;
+            dumps.push_back(rule);
+          end
+
+          default: begin
+            fields = $sscanf(line, "%s %d", key, value);
+            if (fields != 2) begin
+              problems.push_back($sformatf("%s:%0d: bad line '%s'", path, line_number, line));
+              continue;
+            end
+            case (key)
+              "seed": seed = int'(value);
+              "rd_latency": read_latency = int'(value);
+              "wr_latency": write_latency = int'(value);
+              "reorder": reorder = value != 0;
+              "ar_ready_pct": ar_ready_pct = int'(value);
+              "aw_ready_pct": aw_ready_pct = int'(value);
+              "w_ready_pct": w_ready_pct = int'(value);
+              "max_cycles": max_cycles = value;
+              default:
+              problems.push_back($sformatf("%s:%0d: unknown key '%s'", path, line_number, key));
+            endcase
+          end
+        endcase
+      end
+      $fclose(fd);
+
+      // a ready that is never high would only show up as a watchdog expiry
+      if (ar_ready_pct == 0 || aw_ready_pct == 0 || w_ready_pct == 0) begin
+        problems.push_back($sformatf("%s: a ready percentage of 0 stalls the bus", path));
+      end
+    endfunction
+  endclass
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on DECLFILENAME
+
+endpackage
