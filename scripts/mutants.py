@@ -171,10 +171,12 @@ def run_one(row):
     tree = os.path.join(WORK, f"m{row['id']}")
     copy_tree(tree)
     path = os.path.join(tree, row["file"])
-    lines = open(path).read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    lines = open(path).read().split("\n") if os.path.exists(path) else []
+    # the drawn line is found by its text, nearest to where it was drawn
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return row, "line gone", ""
+    number = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
