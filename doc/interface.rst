@@ -401,6 +401,9 @@ job can be pushed again with a few fields changed. Their reset value is zero.
    * - 0x154
      - ``DESC_STATS_BASE_HI``
      - 7:0 statistics base, bits 39:32
+   * - 0x158
+     - ``DESC_ALIGN``
+     - 15:0 ``MARGIN``, the estimator's noise margin (see `Alignment`_)
 
 Each of the eight frames ``f`` has a block of eight registers at
 ``0x200 + 0x20 * f``.

@@ -91,6 +91,7 @@
 #define TCN_DESC_OUT_STRIDE    0x148u
 #define TCN_DESC_STATS_BASE_LO 0x150u
 #define TCN_DESC_STATS_BASE_HI 0x154u
+#define TCN_DESC_ALIGN         0x158u
 
 /* DESC_CTRL fields */
 #define TCN_DESC_CTRL_MODE_SHIFT      0
@@ -117,6 +118,7 @@
 #define TCN_DESC_MERGE_PEDESTAL_SHIFT 16
 #define TCN_DESC_LEVELS_CLIP_SHIFT    0
 #define TCN_DESC_LEVELS_CEILING_SHIFT 16
+#define TCN_DESC_ALIGN_MARGIN_SHIFT   0
 
 /* per-frame blocks */
 #define TCN_FRAME_BASE(f)      (0x200u + 0x20u * (f))

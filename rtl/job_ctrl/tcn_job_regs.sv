@@ -96,6 +96,7 @@ module tcn_job_regs
   localparam logic [WordW-1:0] RegDescOutStride = WordW'(12'h148 >> 2);
   localparam logic [WordW-1:0] RegDescStatsBaseLo = WordW'(12'h150 >> 2);
   localparam logic [WordW-1:0] RegDescStatsBaseHi = WordW'(12'h154 >> 2);
+  localparam logic [WordW-1:0] RegDescAlign = WordW'(12'h158 >> 2);
 
   // frame blocks at 0x200 + 0x20 * f
   localparam logic [3:0] FrameBlockPage = 4'h2;
@@ -318,6 +319,7 @@ module tcn_job_regs
         RegDescOutStride:   read_data[23:0] = staging_q.out_stride;
         RegDescStatsBaseLo: read_data = staging_q.stats_base[31:0];
         RegDescStatsBaseHi: read_data[7:0] = staging_q.stats_base[39:32];
+        RegDescAlign:       read_data[15:0] = staging_q.align_margin;
         default:            address_valid = 1'b0;
       endcase
     end
@@ -393,6 +395,7 @@ module tcn_job_regs
           RegDescOutStride:   staging_q.out_stride <= wdata[23:0];
           RegDescStatsBaseLo: staging_q.stats_base[31:0] <= wdata;
           RegDescStatsBaseHi: staging_q.stats_base[39:32] <= wdata[7:0];
+          RegDescAlign:       staging_q.align_margin <= wdata[15:0];
           default: begin
           end
         endcase

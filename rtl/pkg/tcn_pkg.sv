@@ -26,6 +26,7 @@ package tcn_pkg;
   localparam int unsigned CEIL_W = 16;
   localparam int unsigned TIMEOUT_W = 24;
   localparam int unsigned JOB_ID_W = 16;
+  localparam int unsigned MARGIN_W = 16;
   localparam int unsigned WEIGHT_W = 9;
   localparam int unsigned WEIGHT_ONE = 256;
   localparam int unsigned WSUM_W = 12;
@@ -119,6 +120,7 @@ package tcn_pkg;
     logic [AXI_ADDR_W-1:0] out_base;
     logic [23:0] out_stride;
     logic [AXI_ADDR_W-1:0] stats_base;
+    logic [MARGIN_W-1:0] align_margin;
     tcn_frame_cfg_t [MAX_FRAMES-1:0] frame;
   } tcn_desc_t;
 
