@@ -120,6 +120,15 @@
 #define TCN_DESC_LEVELS_CEILING_SHIFT 16
 #define TCN_DESC_ALIGN_MARGIN_SHIFT   0
 
+/* output curve banks: word j holds points 2j and 2j+1 */
+#define TCN_CURVE_BANK(b)      (0x800u + 0x400u * (b))
+#define TCN_CURVE_WORD(b, j)   (TCN_CURVE_BANK(b) + 4u * (j))
+#define TCN_CURVE_WORDS        129u
+#define TCN_CURVE_POINTS       257u
+#define TCN_CURVE_EVEN_SHIFT   0
+#define TCN_CURVE_ODD_SHIFT    16
+#define TCN_CURVE_POINT_MASK   0x3FFFu
+
 /* per-frame blocks */
 #define TCN_FRAME_BASE(f)      (0x200u + 0x20u * (f))
 #define TCN_FRAME_GAIN(f)      (TCN_FRAME_BASE(f) + 0x00u)

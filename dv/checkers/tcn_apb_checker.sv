@@ -40,6 +40,7 @@ module tcn_apb_checker
   logic mapped;
   logic full_strobes;
   logic push;
+  logic curve_write;
   logic [APB_ADDR_W-1:0] word;
   logic [4:0] wait_q;
 
@@ -50,6 +51,8 @@ module tcn_apb_checker
     mapped = tcn_reg_mapped(int'(word)) != 0;
     full_strobes = s_apb_pstrb_i == 4'hf;
     push = s_apb_pwrite_i && word == ctrl_address && (s_apb_pwdata_i & push_bit) != '0;
+    // a curve bank held by a queued job refuses writes
+    curve_write = s_apb_pwrite_i && word >= APB_ADDR_W'('h800);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,7 +101,8 @@ module tcn_apb_checker
   else $error("write to %03h with pstrb %0h answered OKAY", s_apb_paddr_i, s_apb_pstrb_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done && mapped && !(s_apb_pwrite_i && !full_strobes) && !push |-> !s_apb_pslverr_i)
+    done && mapped && !(s_apb_pwrite_i && !full_strobes) && !push && !curve_write
+    |-> !s_apb_pslverr_i)
   else $error("access to %03h answered PSLVERR", s_apb_paddr_i);
 
   // constant registers

@@ -25,7 +25,12 @@ module tcn_job_ctrl_checker
     input logic [            2:0] queue_count,
     input logic [QUEUE_DEPTH-1:0] entry_ingest_done,
     input logic [            8:0] irq_status,
-    input logic [            8:0] irq_enable
+    input logic [            8:0] irq_enable,
+
+    input logic                        jc_ow_curve_write_o,
+    input logic                        jc_ow_curve_bank_o,
+    input logic      [QUEUE_DEPTH-1:0] entry_valid,
+    input tcn_desc_t                   entry_desc         [QUEUE_DEPTH]
 );
 
   localparam int unsigned MaxWaitStates = 16;
@@ -130,29 +135,46 @@ module tcn_job_ctrl_checker
   ))
   else $error("irq_o differs from the registered cause function");
 
+  // curve banks
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_curve_entry
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        jc_ow_curve_write_o && entry_valid[i] && entry_desc[i].en.curve
+        |-> jc_ow_curve_bank_o != entry_desc[i].en.curve_bank)
+    else $error("curve bank %0d written while queue entry %0d uses it", jc_ow_curve_bank_o, i);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jc_ow_curve_write_o && merge_running_q && jc_mg_job_o.desc.en.curve
+      |-> jc_ow_curve_bank_o != jc_mg_job_o.desc.en.curve_bank)
+  else $error("curve bank %0d written during the merge that reads it", jc_ow_curve_bank_o);
+
 endmodule
 
 bind tcn_job_ctrl tcn_job_ctrl_checker u_checker (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .s_apb_psel_i     (s_apb_psel_i),
-    .s_apb_penable_i  (s_apb_penable_i),
-    .s_apb_pready_o   (s_apb_pready_o),
-    .s_apb_pslverr_o  (s_apb_pslverr_o),
-    .irq_o            (irq_o),
-    .jc_in_start_o    (jc_in_start_o),
-    .jc_in_job_o      (jc_in_job_o),
-    .in_jc_ready_i    (in_jc_ready_i),
-    .jc_mg_start_o    (jc_mg_start_o),
-    .jc_mg_job_o      (jc_mg_job_o),
-    .ow_jc_done_i     (ow_jc_done_i),
-    .jc_all_halt_o    (jc_all_halt_o),
-    .jc_all_flush_o   (jc_all_flush_o),
-    .in_jc_idle_i     (in_jc_idle_i),
-    .ow_jc_idle_i     (ow_jc_idle_i),
-    .tf_jc_idle_i     (tf_jc_idle_i),
-    .queue_count      (queue_count),
-    .entry_ingest_done(u_queue.ingest_done_q),
-    .irq_status       (u_regs.irq_status_q),
-    .irq_enable       (u_regs.irq_enable_q)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .s_apb_psel_i       (s_apb_psel_i),
+    .s_apb_penable_i    (s_apb_penable_i),
+    .s_apb_pready_o     (s_apb_pready_o),
+    .s_apb_pslverr_o    (s_apb_pslverr_o),
+    .irq_o              (irq_o),
+    .jc_in_start_o      (jc_in_start_o),
+    .jc_in_job_o        (jc_in_job_o),
+    .in_jc_ready_i      (in_jc_ready_i),
+    .jc_mg_start_o      (jc_mg_start_o),
+    .jc_mg_job_o        (jc_mg_job_o),
+    .ow_jc_done_i       (ow_jc_done_i),
+    .jc_all_halt_o      (jc_all_halt_o),
+    .jc_all_flush_o     (jc_all_flush_o),
+    .in_jc_idle_i       (in_jc_idle_i),
+    .ow_jc_idle_i       (ow_jc_idle_i),
+    .tf_jc_idle_i       (tf_jc_idle_i),
+    .queue_count        (queue_count),
+    .entry_ingest_done  (u_queue.ingest_done_q),
+    .irq_status         (u_regs.irq_status_q),
+    .irq_enable         (u_regs.irq_enable_q),
+    .jc_ow_curve_write_o(jc_ow_curve_write_o),
+    .jc_ow_curve_bank_o (jc_ow_curve_bank_o),
+    .entry_valid        (u_queue.valid_q),
+    .entry_desc         (u_queue.entry_desc_q)
 );

@@ -421,3 +421,45 @@ bind tcn_out_write tcn_out_write_checker u_checker (
     .stage_prefetch_push  (u_rect.u_beats.read_pending_q),
     .stage_prefetch_ready (u_rect.u_beats.prefetch_ready)
 );
+
+module tcn_out_curve_checker
+  import tcn_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        flush_i,
+    input logic                        curve_enable,
+    input logic                        in_valid_i,
+    input logic                        out_valid_o,
+    input logic                        out_ready_i,
+    input logic [4:0]                  valid_q,
+    input logic [1:0][CURVE_OUT_W-1:0] out_px_o
+);
+
+  // a job without the curve leaves the pipeline untouched
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !curve_enable |-> !in_valid_i)
+  else $error("pixels enter the curve while the job has none");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !curve_enable |-> valid_q == '0)
+  else $error("curve pipeline loaded while the job has none");
+
+  // output channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_px_o
+  ))
+  else $error("curve output changed while stalled");
+
+endmodule
+
+bind tcn_out_write tcn_out_curve_checker u_curve_checker (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (jc_all_flush_i),
+    .curve_enable(curve_enable_q),
+    .in_valid_i  (u_curve.in_valid_i),
+    .out_valid_o (u_curve.out_valid_o),
+    .out_ready_i (u_curve.out_ready_i),
+    .valid_q     (u_curve.valid_q),
+    .out_px_o    (u_curve.out_px_o)
+);

@@ -41,7 +41,14 @@ module tcn_job_ctrl
     input logic         tf_jc_proto_err_i,
     input logic         ow_jc_err_valid_i,
     input tcn_axi_err_t ow_jc_err_i,
-    input logic         ow_jc_proto_err_i
+    input logic         ow_jc_proto_err_i,
+
+    output logic                        jc_ow_curve_write_o,
+    output logic                        jc_ow_curve_read_o,
+    output logic                        jc_ow_curve_bank_o,
+    output logic [7:0]                  jc_ow_curve_word_o,
+    output logic [1:0][CURVE_OUT_W-1:0] jc_ow_curve_data_o,
+    input  logic [1:0][CURVE_OUT_W-1:0] ow_jc_curve_data_i
 );
 
   localparam int unsigned IrqW = 9;
@@ -72,6 +79,7 @@ module tcn_job_ctrl
   logic                                        halt_error;
   logic        [       IrqW-1:0]               irq_status_next;
   logic        [QUEUE_DEPTH-1:0][JOB_ID_W-1:0] entry_job_id;
+  logic        [            1:0]               curve_busy;
 
   // protection bits carry no meaning here
   logic                                        unused_pprot;
@@ -121,7 +129,14 @@ module tcn_job_ctrl
       .write_error_i            (ow_jc_err_i),
       .write_error_job_id_i     (entry_job_id[ow_jc_err_i.tag]),
       .read_proto_error_i       (tf_jc_proto_err_i),
-      .write_proto_error_i      (ow_jc_proto_err_i)
+      .write_proto_error_i      (ow_jc_proto_err_i),
+      .curve_busy_i             (curve_busy),
+      .curve_write_o            (jc_ow_curve_write_o),
+      .curve_read_o             (jc_ow_curve_read_o),
+      .curve_bank_o             (jc_ow_curve_bank_o),
+      .curve_word_o             (jc_ow_curve_word_o),
+      .curve_data_o             (jc_ow_curve_data_o),
+      .curve_data_i             (ow_jc_curve_data_i)
   );
 
   tcn_job_validate u_validate (
@@ -178,7 +193,8 @@ module tcn_job_ctrl
       .ingest_done_id_o         (ingest_done_id),
       .halt_done_o              (halt_done),
       .halt_error_o             (halt_error),
-      .entry_job_id_o           (entry_job_id)
+      .entry_job_id_o           (entry_job_id),
+      .curve_busy_o             (curve_busy)
   );
 
 endmodule

@@ -55,7 +55,8 @@ module tcn_job_queue
     output logic [   JOB_ID_W-1:0]               ingest_done_id_o,
     output logic                                 halt_done_o,
     output logic                                 halt_error_o,
-    output logic [QUEUE_DEPTH-1:0][JOB_ID_W-1:0] entry_job_id_o
+    output logic [QUEUE_DEPTH-1:0][JOB_ID_W-1:0] entry_job_id_o,
+    output logic [            1:0]               curve_busy_o
 );
 
   localparam logic [3:0] CodeOk = 4'd0;
@@ -335,6 +336,16 @@ module tcn_job_queue
   assign ingest_done_id_o          = entry_desc_q[ingest_settle_q].job_id;
   assign halt_done_o               = flush_q;
   assign halt_error_o              = halt_error_q;
+
+  // banks held by queued or running jobs
+  always_comb begin
+    curve_busy_o = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (valid_q[i] && entry_desc_q[i].en.curve) begin
+        curve_busy_o[entry_desc_q[i].en.curve_bank] = 1'b1;
+      end
+    end
+  end
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     assign entry_job_id_o[i] = entry_desc_q[i].job_id;

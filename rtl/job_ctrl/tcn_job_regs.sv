@@ -49,7 +49,16 @@ module tcn_job_regs
     input tcn_axi_err_t                write_error_i,
     input logic         [JOB_ID_W-1:0] write_error_job_id_i,
     input logic                        read_proto_error_i,
-    input logic                        write_proto_error_i
+    input logic                        write_proto_error_i,
+
+    // curve banks
+    input  logic [1:0]                  curve_busy_i,
+    output logic                        curve_write_o,
+    output logic                        curve_read_o,
+    output logic                        curve_bank_o,
+    output logic [7:0]                  curve_word_o,
+    output logic [1:0][CURVE_OUT_W-1:0] curve_data_o,
+    input  logic [1:0][CURVE_OUT_W-1:0] curve_data_i
 );
 
   localparam int unsigned WordW = APB_ADDR_W - 2;
@@ -105,6 +114,13 @@ module tcn_job_regs
   localparam logic [2:0] FrameBlack23 = 3'd2;
   localparam logic [2:0] FrameReserved = 3'd3;
 
+  // curve bank b at 0x800 + 0x400 * b, 129 words each
+  localparam int unsigned CurveRegionBit = 9;
+  localparam int unsigned CurveBankBit = 8;
+  localparam int unsigned CurveWordW = 8;
+  localparam logic [CurveWordW-1:0] CurveWords = CurveWordW'(129);
+  localparam int unsigned CurveOddBit = 16;
+
   localparam int unsigned CtrlPush = 0;
   localparam int unsigned CtrlAbort = 1;
 
@@ -132,6 +148,10 @@ module tcn_job_regs
   logic         [APB_DATA_W-1:0] read_data;
   logic                          write_apply;
   logic         [APB_DATA_W-1:0] wdata;
+  logic                          curve_region;
+  logic                          curve_word_valid;
+  logic                          curve_refused;
+  logic                          curve_read_q;
 
   // registers
   tcn_desc_t                     staging_q;
@@ -172,6 +192,18 @@ module tcn_job_regs
   assign push_write = s_apb_pwrite_i && (word == RegCtrl) && wdata[CtrlPush] && !strobe_error;
   assign write_apply = access && pready_q && s_apb_pwrite_i && !pslverr_q;
 
+  // curve banks
+  assign curve_region = word[CurveRegionBit];
+  assign curve_word_valid = word[CurveWordW-1:0] < CurveWords;
+  assign curve_refused = s_apb_pwrite_i && curve_region && curve_busy_i[word[CurveBankBit]];
+
+  assign curve_bank_o = word[CurveBankBit];
+  assign curve_word_o = word[CurveWordW-1:0];
+  assign curve_data_o[0] = wdata[CURVE_OUT_W-1:0];
+  assign curve_data_o[1] = wdata[CurveOddBit+:CURVE_OUT_W];
+  assign curve_write_o = write_apply && curve_region;
+  assign curve_read_o = setup && !s_apb_pwrite_i && curve_region && curve_word_valid;
+
   // apb handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,7 +221,7 @@ module tcn_job_regs
       push_wait_q <= 1'b1;
     end else if (setup) begin
       pready_q  <= 1'b1;
-      pslverr_q <= !address_valid || strobe_error;
+      pslverr_q <= !address_valid || strobe_error || curve_refused;
     end
   end
 
@@ -204,7 +236,16 @@ module tcn_job_regs
     end
   end
 
-  assign s_apb_prdata_o  = prdata_q;
+  // bank words are read in the output writer and registered there
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      curve_read_q <= 1'b0;
+    end else if (setup && !s_apb_pwrite_i) begin
+      curve_read_q <= curve_read_o;
+    end
+  end
+
+  assign s_apb_prdata_o  = curve_read_q ? {2'd0, curve_data_i[1], 2'd0, curve_data_i[0]} : prdata_q;
   assign s_apb_pready_o  = pready_q;
   assign s_apb_pslverr_o = pslverr_q;
 
@@ -218,7 +259,9 @@ module tcn_job_regs
     address_valid = 1'b1;
     read_data = '0;
 
-    if (word[WordW-1:6] == FrameBlockPage) begin
+    if (curve_region) begin
+      address_valid = curve_word_valid;
+    end else if (word[WordW-1:6] == FrameBlockPage) begin
       case (field)
         FrameGain: begin
           read_data[11:0]  = staging_q.frame[frame].gain;

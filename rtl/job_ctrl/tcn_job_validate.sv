@@ -151,9 +151,9 @@ module tcn_job_validate
         || (desc_i.stats_base[7:0] != '0)
         || (desc_i.frame_pitch[7:0] != '0)
         || (desc_i.out_stride[5:0] != '0)
-        || (desc_i.out_stride < {8'd0, width, 2'b00});
+        || (desc_i.out_stride < (desc_i.en.curve ? {9'd0, width, 1'b0} : {8'd0, width, 2'b00}));
 
-    failures.feature = desc_i.en.align || desc_i.en.denoise || desc_i.en.curve;
+    failures.feature = desc_i.en.denoise;
   end
 
   // level sizes and strides
@@ -226,7 +226,7 @@ module tcn_job_validate
       layout_q.g3_offset <= layout_q.g2_offset + 32'(product_q);
     end
     if (at_region) begin
-      layout_q.region_size <= desc_i.en.pyramid ? layout_q.g3_offset + 32'(product_q)
+      layout_q.region_size <= (desc_i.en.pyramid || desc_i.en.align) ? layout_q.g3_offset + 32'(product_q)
                                                 : layout_q.g1_offset;
     end
   end

@@ -9,17 +9,15 @@ module tcn_out_rect
     input logic                  flush_i,
     input logic [AXI_ADDR_W-1:0] out_base_i,
     input logic [          23:0] out_stride_i,
+    input logic                  narrow_i,
 
-    input  logic         hold_i,
-    input  logic         rect_valid_i,
-    output logic         rect_ready_o,
-    input  tcn_rect_t    rect_i,
-    input  logic         px_valid_i,
-    output logic         px_ready_o,
-    // weight sums are not written and the row counters find the last beat
-    // verilator lint_off UNUSEDSIGNAL
-    input  tcn_px_beat_t px_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic             hold_i,
+    input  logic             rect_valid_i,
+    output logic             rect_ready_o,
+    input  tcn_rect_t        rect_i,
+    input  logic             px_valid_i,
+    output logic             px_ready_o,
+    input  logic      [63:0] pair_i,
 
     output logic                   req_valid_o,
     input  logic                   req_ready_i,
@@ -33,21 +31,21 @@ module tcn_out_rect
     output logic [ AXI_STRB_W-1:0] beat_strb_o
 );
 
-  localparam int unsigned ContainerW = 32;
-  localparam int unsigned PairW = 2 * ContainerW;
-  localparam int unsigned PairBytes = PairW / 8;
-  localparam int unsigned HalfBit = $clog2(PairBytes);
+  localparam int unsigned LaneW = 32;
+  localparam int unsigned Lanes = AXI_DATA_W / LaneW;
+  localparam int unsigned LaneBytes = LaneW / 8;
+  localparam int unsigned LaneShift = $clog2(LaneBytes);
+  localparam int unsigned LaneIndexW = $clog2(Lanes);
   localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
   localparam int unsigned PageShift = $clog2(PAGE_BYTES);
-  localparam int unsigned HalfStrbW = AXI_STRB_W / 2;
   localparam int unsigned StrideLowW = 12;
   localparam int unsigned StrideHighW = 12;
   localparam int unsigned ProductW = HEIGHT_W + StrideLowW;
   localparam int unsigned PairsW = RECT_DIM_W - 1;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [1:0]            halves;
+    logic [Lanes-1:0][LaneW-1:0] data;
+    logic [Lanes-1:0]            lanes;
   } staged_beat_t;
 
   typedef struct packed {
@@ -126,12 +124,13 @@ module tcn_out_rect
   // y times stride as two 13x12 products
   always_ff @(posedge clk_i) begin
     if (product_load) begin
-      product_low_q    <= operand_y_q * out_stride_i[StrideLowW-1:0];
-      product_high_q   <= operand_y_q * out_stride_i[StrideLowW+:StrideHighW];
-      product_base_q   <= out_base_i + AXI_ADDR_W'({operand_x_q, 2'b00});
-      product_pairs_q  <= operand_pairs_q;
+      product_low_q <= operand_y_q * out_stride_i[StrideLowW-1:0];
+      product_high_q <= operand_y_q * out_stride_i[StrideLowW+:StrideHighW];
+      product_base_q   <= out_base_i + (narrow_i ? AXI_ADDR_W'({operand_x_q, 1'b0})
+                                                 : AXI_ADDR_W'({operand_x_q, 2'b00}));
+      product_pairs_q <= operand_pairs_q;
       product_height_q <= operand_height_q;
-      product_last_q   <= operand_last_q;
+      product_last_q <= operand_last_q;
     end
   end
 
@@ -188,60 +187,74 @@ module tcn_out_rect
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign beat_data_o    = beat_out.data;
-  assign beat_strb_o    = {{HalfStrbW{beat_out.halves[1]}}, {HalfStrbW{beat_out.halves[0]}}};
+  assign beat_data_o = beat_out.data;
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      beat_strb_o[lane*LaneBytes+:LaneBytes] = {LaneBytes{beat_out.lanes[lane]}};
+    end
+  end
+
   assign req_addr_o     = burst_out.addr;
   assign req_len_o      = burst_out.len;
   assign req_rect_end_o = burst_out.rect_end;
   assign req_job_last_o = burst_out.job_last;
 
   // row packing
-  logic                   active_q;
-  logic [ AXI_ADDR_W-1:0] row_address_q;
-  logic [ AXI_ADDR_W-1:0] address_q;
-  logic [     PairsW-1:0] pairs_q;
-  logic [     PairsW-1:0] pairs_left_q;
-  logic [ RECT_DIM_W-1:0] rows_left_q;
-  logic                   job_last_q;
-  logic [      PairW-1:0] low_pair_q;
-  logic                   beat_open_q;
-  logic                   burst_open_q;
-  logic [ AXI_ADDR_W-1:0] burst_address_q;
-  logic [BURST_LEN_W-1:0] burst_beats_q;
+  logic                              active_q;
+  logic [ AXI_ADDR_W-1:0]            row_address_q;
+  logic [ AXI_ADDR_W-1:0]            address_q;
+  logic [     PairsW-1:0]            pairs_q;
+  logic [     PairsW-1:0]            pairs_left_q;
+  logic [ RECT_DIM_W-1:0]            rows_left_q;
+  logic                              job_last_q;
+  logic [      Lanes-1:0][LaneW-1:0] open_data_q;
+  logic [      Lanes-1:0]            open_lanes_q;
+  logic                              burst_open_q;
+  logic [ AXI_ADDR_W-1:0]            burst_address_q;
+  logic [BURST_LEN_W-1:0]            burst_beats_q;
 
-  logic                   px_take;
-  logic [      PairW-1:0] pair;
-  logic                   high_half;
-  logic                   row_end;
-  logic                   rect_end;
-  logic                   page_end;
-  logic                   beat_done;
-  logic                   burst_done;
-  logic [ AXI_ADDR_W-1:0] beat_address;
-  logic [ AXI_ADDR_W-1:0] next_row_address;
+  logic                              px_take;
+  logic [ LaneIndexW-1:0]            lane;
+  logic                              row_end;
+  logic                              rect_end;
+  logic                              page_end;
+  logic                              beat_done;
+  logic                              burst_done;
+  logic [ AXI_ADDR_W-1:0]            beat_address;
+  logic [ AXI_ADDR_W-1:0]            next_row_address;
+  logic [      Lanes-1:0][LaneW-1:0] merged_data;
+  logic [      Lanes-1:0]            merged_lanes;
 
   assign start = next_valid_q && !active_q;
   assign px_ready_o = active_q && beat_space && burst_space;
   assign px_take = px_valid_i && px_ready_o;
 
-  assign pair = {
-    {(ContainerW - OUT_W) {1'b0}}, px_i.px[1], {(ContainerW - OUT_W) {1'b0}}, px_i.px[0]
-  };
-
-  assign high_half = address_q[HalfBit];
+  assign lane = address_q[BeatShift-1:LaneShift];
   assign row_end = (pairs_left_q == PairsW'(1));
   assign rect_end = row_end && (rows_left_q == RECT_DIM_W'(1));
-  assign page_end = &address_q[PageShift-1:HalfBit];
-  assign beat_done = high_half || row_end;
+  assign page_end = &address_q[PageShift-1:BeatShift];
+  assign beat_done = (narrow_i ? (&lane) : lane[LaneIndexW-1]) || row_end;
   assign burst_done = beat_done && (row_end || page_end || (&burst_beats_q));
   assign beat_address = {address_q[AXI_ADDR_W-1:BeatShift], BeatShift'(0)};
   assign next_row_address = row_address_q + AXI_ADDR_W'(out_stride_i);
 
+  // a wide pair fills two lanes, a narrow pair one
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      merged_data[l]  = open_lanes_q[l] ? open_data_q[l] : '0;
+      merged_lanes[l] = open_lanes_q[l];
+      if (LaneIndexW'(l) == lane) begin
+        merged_data[l]  = pair_i[LaneW-1:0];
+        merged_lanes[l] = 1'b1;
+      end else if (!narrow_i && (LaneIndexW'(l) == (lane | LaneIndexW'(1)))) begin
+        merged_data[l]  = pair_i[2*LaneW-1:LaneW];
+        merged_lanes[l] = 1'b1;
+      end
+    end
+  end
+
   assign beat_push = px_take && beat_done;
-  assign beat_in = '{
-          data: high_half ? {pair, (beat_open_q ? low_pair_q : '0)} : {{PairW{1'b0}}, pair},
-          halves: {high_half, !high_half || beat_open_q}
-      };
+  assign beat_in = '{data: merged_data, lanes: merged_lanes};
 
   assign burst_push = px_take && burst_done;
   assign burst_in = '{
@@ -254,19 +267,19 @@ module tcn_out_rect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
-      beat_open_q  <= 1'b0;
+      open_lanes_q <= '0;
       burst_open_q <= 1'b0;
     end else if (flush_i) begin
       active_q     <= 1'b0;
-      beat_open_q  <= 1'b0;
+      open_lanes_q <= '0;
       burst_open_q <= 1'b0;
     end else if (start) begin
       active_q     <= 1'b1;
-      beat_open_q  <= 1'b0;
+      open_lanes_q <= '0;
       burst_open_q <= 1'b0;
     end else if (px_take) begin
       active_q     <= !rect_end;
-      beat_open_q  <= !beat_done;
+      open_lanes_q <= beat_done ? '0 : merged_lanes;
       burst_open_q <= !burst_done && (burst_open_q || beat_done);
     end
   end
@@ -287,11 +300,11 @@ module tcn_out_rect
         pairs_left_q  <= pairs_q;
         rows_left_q   <= rows_left_q - 1'b1;
       end else begin
-        address_q <= address_q + AXI_ADDR_W'(PairBytes);
+        address_q <= address_q + (narrow_i ? AXI_ADDR_W'(LaneBytes) : AXI_ADDR_W'(2 * LaneBytes));
         pairs_left_q <= pairs_left_q - 1'b1;
       end
-      if (!high_half) begin
-        low_pair_q <= pair;
+      if (!beat_done) begin
+        open_data_q <= merged_data;
       end
       if (beat_done) begin
         burst_beats_q <= burst_done ? '0 : burst_beats_q + 1'b1;

@@ -22,6 +22,14 @@ module tcn_out_write
     output tcn_axi_err_t                   ow_jc_err_o,
     output logic                           ow_jc_proto_err_o,
 
+    // curve banks
+    input  logic                        jc_ow_curve_write_i,
+    input  logic                        jc_ow_curve_read_i,
+    input  logic                        jc_ow_curve_bank_i,
+    input  logic [7:0]                  jc_ow_curve_word_i,
+    input  logic [1:0][CURVE_OUT_W-1:0] jc_ow_curve_data_i,
+    output logic [1:0][CURVE_OUT_W-1:0] ow_jc_curve_data_o,
+
     // ingress bursts
     input  logic      in_ow_req_valid_i,
     output logic      ow_in_req_ready_o,
@@ -39,7 +47,10 @@ module tcn_out_write
     input  tcn_rect_t    dn_ow_rect_i,
     input  logic         dn_ow_px_valid_i,
     output logic         ow_dn_px_ready_o,
+    // weight sums are not written and the row counters find the last beat
+    // verilator lint_off UNUSEDSIGNAL
     input  tcn_px_beat_t dn_ow_px_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // statistics
     input  logic       mg_ow_stats_valid_i,
@@ -78,16 +89,59 @@ module tcn_out_write
   logic [   COUNT_W-1:0] alternates_q;
   logic [     TAG_W-1:0] job_tag_q;
   logic                  stats_enable_q;
+  logic                  curve_enable_q;
+  logic                  curve_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_enable_q <= 1'b0;
+      curve_enable_q <= 1'b0;
+      curve_bank_q   <= 1'b0;
     end else if (jc_all_flush_i) begin
       stats_enable_q <= 1'b0;
+      curve_enable_q <= 1'b0;
+      curve_bank_q   <= 1'b0;
     end else if (jc_mg_start_i) begin
       stats_enable_q <= jc_mg_job_i.desc.en.stats;
+      curve_enable_q <= jc_mg_job_i.desc.en.curve;
+      curve_bank_q   <= jc_mg_job_i.desc.en.curve_bank;
     end
   end
+
+  // output curve, bypassed without loading a flop when the job has none
+  logic                         curve_in_valid;
+  logic                         curve_in_ready;
+  logic                         curve_out_valid;
+  logic [ 1:0][CURVE_OUT_W-1:0] curve_out_px;
+  logic                         rect_px_valid;
+  logic                         rect_px_ready;
+  logic [63:0]                  rect_pair;
+
+  assign curve_in_valid = dn_ow_px_valid_i && curve_enable_q;
+  assign ow_dn_px_ready_o = curve_enable_q ? curve_in_ready : rect_px_ready;
+  assign rect_px_valid = curve_enable_q ? curve_out_valid : dn_ow_px_valid_i;
+  assign rect_pair = curve_enable_q
+      ? {32'd0, 2'd0, curve_out_px[1], 2'd0, curve_out_px[0]}
+      : {12'd0, dn_ow_px_i.px[1], 12'd0, dn_ow_px_i.px[0]};
+
+  tcn_out_curve u_curve (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (jc_all_flush_i),
+      .write_i    (jc_ow_curve_write_i),
+      .read_i     (jc_ow_curve_read_i),
+      .bank_i     (jc_ow_curve_bank_i),
+      .word_i     (jc_ow_curve_word_i),
+      .data_i     (jc_ow_curve_data_i),
+      .data_o     (ow_jc_curve_data_o),
+      .job_bank_i (curve_bank_q),
+      .in_valid_i (curve_in_valid),
+      .in_ready_o (curve_in_ready),
+      .in_px_i    (dn_ow_px_i.px),
+      .out_valid_o(curve_out_valid),
+      .out_ready_i(rect_px_ready),
+      .out_px_o   (curve_out_px)
+  );
 
   always_ff @(posedge clk_i) begin
     if (jc_mg_start_i) begin
@@ -129,13 +183,14 @@ module tcn_out_write
       .flush_i       (jc_all_flush_i),
       .out_base_i    (out_base_q),
       .out_stride_i  (out_stride_q),
+      .narrow_i      (curve_enable_q),
       .hold_i        (stats_enable_q && stats_credit_high),
       .rect_valid_i  (dn_ow_rect_valid_i),
       .rect_ready_o  (ow_dn_rect_ready_o),
       .rect_i        (dn_ow_rect_i),
-      .px_valid_i    (dn_ow_px_valid_i),
-      .px_ready_o    (ow_dn_px_ready_o),
-      .px_i          (dn_ow_px_i),
+      .px_valid_i    (rect_px_valid),
+      .px_ready_o    (rect_px_ready),
+      .pair_i        (rect_pair),
       .req_valid_o   (rect_req_valid),
       .req_ready_i   (rect_req_ready),
       .req_addr_o    (rect_req_addr),
