@@ -5,4 +5,5 @@ rtl/pkg/tcn_pkg.sv
 -f rtl/tile_fetch/tile_fetch.f
 -f rtl/merge/merge.f
 -f rtl/out_write/out_write.f
+-f rtl/motion_est/motion_est.f
 rtl/top/tcn_hdr_top.sv

@@ -338,7 +338,7 @@ module tcn_ingress
       if (jc_in_start_i) begin
         job_valid_q[job_tail]        <= 1'b1;
         job_tag_q[job_tail]          <= jc_in_job_i.tag;
-        job_pyramid_q[job_tail]      <= jc_in_job_i.desc.en.pyramid;
+        job_pyramid_q[job_tail]      <= jc_in_job_i.desc.en.pyramid || jc_in_job_i.desc.en.align;
         job_raw_done_q[job_tail]     <= 1'b0;
         job_pyramid_done_q[job_tail] <= 1'b0;
       end

@@ -150,7 +150,7 @@ module tcn_ingress_stream
     frame_o.pyr.layout      = job_i.layout;
     frame_o.bayer           = desc.bayer;
     frame_o.defect          = desc.en.defect;
-    frame_o.pyramid         = desc.en.pyramid;
+    frame_o.pyramid         = desc.en.pyramid || desc.en.align;
     frame_o.job_last        = ({1'b0, take_index} == desc.frames - 1'b1);
     frame_o.threshold       = desc.defect_threshold;
     frame_o.black           = desc.frame[take_index].black;

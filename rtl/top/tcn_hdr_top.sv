@@ -86,6 +86,12 @@ module tcn_hdr_top
   logic                    ow_jc_err_valid;
   tcn_axi_err_t            ow_jc_err;
   logic                    ow_jc_proto_err;
+  logic                    jc_ow_curve_write;
+  logic                    jc_ow_curve_read;
+  logic                    jc_ow_curve_bank;
+  logic [7:0]              jc_ow_curve_word;
+  logic [1:0][CURVE_OUT_W-1:0] jc_ow_curve_data;
+  logic [1:0][CURVE_OUT_W-1:0] ow_jc_curve_data;
 
   // ingress writes
   logic                    in_ow_req_valid;
@@ -95,9 +101,8 @@ module tcn_hdr_top
   logic                    ow_in_dat_ready;
   tcn_wdat_t               in_ow_dat;
 
-  // estimator ports of the fetcher, unused until alignment lands
+  // estimator to fetcher
   logic                    me_tf_vec_valid;
-  // verilator lint_off UNUSEDSIGNAL
   logic                    tf_me_vec_ready;
   tcn_vec_t [MAX_FRAMES-1:0] me_tf_vec;
   logic                    me_tf_rd_req_valid;
@@ -106,6 +111,10 @@ module tcn_hdr_top
   logic                    tf_me_rd_dat_valid;
   logic                    me_tf_rd_dat_ready;
   tcn_rdat_t               tf_me_rd_dat;
+  // The job controller has no estimator idle input yet. The estimator has
+  // finished a job before the fetcher can, so the fetcher idle covers it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                    me_jc_idle;
   // verilator lint_on UNUSEDSIGNAL
 
   // fetch to merge
@@ -163,7 +172,13 @@ module tcn_hdr_top
     .tf_jc_proto_err_i    (tf_jc_proto_err),
     .ow_jc_err_valid_i    (ow_jc_err_valid),
     .ow_jc_err_i          (ow_jc_err),
-    .ow_jc_proto_err_i    (ow_jc_proto_err)
+    .ow_jc_proto_err_i    (ow_jc_proto_err),
+    .jc_ow_curve_write_o  (jc_ow_curve_write),
+    .jc_ow_curve_read_o   (jc_ow_curve_read),
+    .jc_ow_curve_bank_o   (jc_ow_curve_bank),
+    .jc_ow_curve_word_o   (jc_ow_curve_word),
+    .jc_ow_curve_data_o   (jc_ow_curve_data),
+    .ow_jc_curve_data_i   (ow_jc_curve_data)
   );
 
   tcn_ingress u_ingress (
@@ -192,11 +207,24 @@ module tcn_hdr_top
     .in_ow_dat_o        (in_ow_dat)
   );
 
-  assign me_tf_vec_valid    = 1'b0;
-  assign me_tf_vec          = '0;
-  assign me_tf_rd_req_valid = 1'b0;
-  assign me_tf_rd_req       = '0;
-  assign me_tf_rd_dat_ready = 1'b1;
+  tcn_motion_est u_motion_est (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .jc_mg_start_i        (jc_mg_start),
+    .jc_mg_job_i          (jc_mg_job),
+    .jc_all_halt_i        (jc_all_halt),
+    .jc_all_flush_i       (jc_all_flush),
+    .me_jc_idle_o         (me_jc_idle),
+    .me_tf_vec_valid_o    (me_tf_vec_valid),
+    .tf_me_vec_ready_i    (tf_me_vec_ready),
+    .me_tf_vec_o          (me_tf_vec),
+    .me_tf_rd_req_valid_o (me_tf_rd_req_valid),
+    .tf_me_rd_req_ready_i (tf_me_rd_req_ready),
+    .me_tf_rd_req_o       (me_tf_rd_req),
+    .tf_me_rd_dat_valid_i (tf_me_rd_dat_valid),
+    .me_tf_rd_dat_ready_o (me_tf_rd_dat_ready),
+    .tf_me_rd_dat_i       (tf_me_rd_dat)
+  );
 
   tcn_tile_fetch u_tile_fetch (
     .clk_i                (clk_i),
@@ -278,6 +306,12 @@ module tcn_hdr_top
     .ow_jc_err_valid_o   (ow_jc_err_valid),
     .ow_jc_err_o         (ow_jc_err),
     .ow_jc_proto_err_o   (ow_jc_proto_err),
+    .jc_ow_curve_write_i (jc_ow_curve_write),
+    .jc_ow_curve_read_i  (jc_ow_curve_read),
+    .jc_ow_curve_bank_i  (jc_ow_curve_bank),
+    .jc_ow_curve_word_i  (jc_ow_curve_word),
+    .jc_ow_curve_data_i  (jc_ow_curve_data),
+    .ow_jc_curve_data_o  (ow_jc_curve_data),
     .in_ow_req_valid_i   (in_ow_req_valid),
     .ow_in_req_ready_o   (ow_in_req_ready),
     .in_ow_req_i         (in_ow_req),

@@ -1,0 +1,409 @@
+#!/usr/bin/env python3
+import sys
+
+import numpy as np
+
+TILE = 32
+BLOCK = 8
+G1_BLOCK = 16
+G3_RADIUS = 4
+FINE_RADIUS = 2
+G1_LIMIT = 64
+
+
+def ring_order(radius):
+    offsets = [(u, v) for v in range(-radius, radius + 1) for u in range(-radius, radius + 1)]
+    return sorted(offsets, key=lambda o: (max(abs(o[0]), abs(o[1])), o[1], o[0]))
+
+
+G3_OFFSETS = ring_order(G3_RADIUS)
+FINE_OFFSETS = ring_order(FINE_RADIUS)
+FINE_SLOT = {offset: n for n, offset in enumerate(FINE_OFFSETS)}
+
+
+def ceil_div(n, d):
+    return -(-n // d)
+
+
+# candidate costs
+
+class Costs:
+    def __init__(self, sad, count, accepted, candidates):
+        self.sad = sad
+        self.count = count
+        self.accepted = accepted
+        self.candidates = candidates
+
+    def best(self):
+        blocks, total = self.sad.shape
+        best = np.full(blocks, -1)
+        best_sad = np.zeros(blocks, dtype=np.int64)
+        best_count = np.ones(blocks, dtype=np.int64)
+        for n in range(total):
+            sad, count = self.sad[:, n], self.count[:, n]
+            take = self.accepted[:, n] & ((best < 0) | (sad * best_count < best_sad * count))
+            best = np.where(take, n, best)
+            best_sad = np.where(take, sad, best_sad)
+            best_count = np.where(take, count, best_count)
+        return best
+
+
+def block_costs(ref, alt, row0, col0, size, prediction, offsets, ceiling, limit=None):
+    height, width = ref.shape
+    span = np.arange(size)
+    rows = row0[:, None] + span
+    cols = col0[:, None] + span
+    inside = (rows < height)[:, :, None] & (cols < width)[:, None, :]
+    x = ref[np.minimum(rows, height - 1)[:, :, None], np.minimum(cols, width - 1)[:, None, :]]
+    pixels = inside.sum(axis=(1, 2))
+    usable = inside & (x < ceiling)
+
+    blocks = len(row0)
+    sad = np.zeros((blocks, len(offsets)), dtype=np.int64)
+    count = np.zeros((blocks, len(offsets)), dtype=np.int64)
+    candidates = np.zeros((blocks, len(offsets), 2), dtype=np.int64)
+    for n, (u, v) in enumerate(offsets):
+        cu = prediction[:, 0] + u
+        cv = prediction[:, 1] + v
+        alt_rows = np.clip(rows + cv[:, None], 0, height - 1)
+        alt_cols = np.clip(cols + cu[:, None], 0, width - 1)
+        y = alt[alt_rows[:, :, None], alt_cols[:, None, :]]
+        counted = usable & (y < ceiling)
+        sad[:, n] = np.where(counted, np.abs(x - y), 0).sum(axis=(1, 2))
+        count[:, n] = counted.sum(axis=(1, 2))
+        candidates[:, n, 0] = cu
+        candidates[:, n, 1] = cv
+
+    accepted = 4 * count >= pixels[:, None]
+    if limit is not None:
+        accepted &= (np.abs(candidates) <= limit).all(axis=2)
+    return Costs(sad, count, accepted, candidates)
+
+
+def fallback(final, a, b):
+    if b > 0:
+        return final[a, b - 1]
+    if a > 0:
+        return final[a - 1, 0]
+    return np.zeros(2, dtype=np.int64)
+
+
+def resolve(costs, grid_rows, grid_cols):
+    best = costs.best()
+    final = np.zeros((grid_rows, grid_cols, 2), dtype=np.int64)
+    for n in range(grid_rows * grid_cols):
+        a, b = divmod(n, grid_cols)
+        if best[n] >= 0:
+            final[a, b] = costs.candidates[n, best[n]]
+        else:
+            final[a, b] = fallback(final, a, b)
+    return final
+
+
+def block_grid(level, size):
+    grid_rows = ceil_div(level.shape[0], size)
+    grid_cols = ceil_div(level.shape[1], size)
+    a, b = np.mgrid[0:grid_rows, 0:grid_cols]
+    return grid_rows, grid_cols, size * a.reshape(-1), size * b.reshape(-1)
+
+
+# one alternate, coarse to fine
+
+def coarse_levels(ref_levels, alt_levels, ceiling):
+    _, ref2, ref3 = ref_levels
+    _, alt2, alt3 = alt_levels
+
+    rows3, cols3, row0, col0 = block_grid(ref3, BLOCK)
+    zero = np.zeros((len(row0), 2), dtype=np.int64)
+    costs = block_costs(ref3, alt3, row0, col0, BLOCK, zero, G3_OFFSETS, ceiling)
+    g3 = resolve(costs, rows3, cols3)
+
+    rows2, cols2, row0, col0 = block_grid(ref2, BLOCK)
+    a, b = row0 // BLOCK, col0 // BLOCK
+    prediction = 4 * g3[a >> 2, b >> 2]
+    costs = block_costs(ref2, alt2, row0, col0, BLOCK, prediction, FINE_OFFSETS, ceiling)
+    g2 = resolve(costs, rows2, cols2)
+    return g3, g2
+
+
+def fine_level(ref1, alt1, g2, tile_rows, tile_cols, ceiling, margin):
+    k, j = np.mgrid[0:tile_rows, 0:tile_cols]
+    k, j = k.reshape(-1), j.reshape(-1)
+    prediction = 4 * g2[k >> 1, j >> 1]
+    costs = block_costs(ref1, alt1, G1_BLOCK * k, G1_BLOCK * j, G1_BLOCK, prediction,
+                        FINE_OFFSETS, ceiling, G1_LIMIT)
+    best = costs.best()
+
+    final = np.zeros((tile_rows, tile_cols, 2), dtype=np.int64)
+    for n in range(tile_rows * tile_cols):
+        row, col = divmod(n, tile_cols)
+        if best[n] < 0:
+            final[row, col] = fallback(final, row, col)
+            continue
+        chosen = costs.candidates[n, best[n]]
+        if col > 0:
+            left = final[row, col - 1]
+            offset = tuple(int(e) for e in left - prediction[n])
+            slot = FINE_SLOT.get(offset)
+            if slot is not None and costs.accepted[n, slot]:
+                sad_b, count_b = costs.sad[n, best[n]], costs.count[n, best[n]]
+                sad_l, count_l = costs.sad[n, slot], costs.count[n, slot]
+                if not sad_b * count_l + margin * count_b * count_l < sad_l * count_b:
+                    chosen = left
+        final[row, col] = chosen
+    return final
+
+
+# G1 vectors (dx, dy) per frame and tile, the reference left at zero
+def estimate(desc, levels):
+    tile_cols = ceil_div(desc.width, TILE)
+    tile_rows = ceil_div(desc.height, TILE)
+    vectors = np.zeros((desc.frames, tile_rows, tile_cols, 2), dtype=np.int64)
+    ref_levels = [np.asarray(level, dtype=np.int64) for level in levels[desc.ref_index]]
+    for f in range(desc.frames):
+        if f == desc.ref_index:
+            continue
+        alt_levels = [np.asarray(level, dtype=np.int64) for level in levels[f]]
+        _, g2 = coarse_levels(ref_levels, alt_levels, desc.ceiling)
+        vectors[f] = fine_level(ref_levels[0], alt_levels[0], g2, tile_rows, tile_cols,
+                                desc.ceiling, desc.margin)
+    return vectors
+
+
+# displaced windows for the merge
+
+def same_color(index, n):
+    index = np.where(index < 0, index % 2, index)
+    return np.where(index >= n, n - 2 + index % 2, index)
+
+
+# centre value, clip flag and 9-tap sum of every pixel, read at its tile's displacement
+def displace(scaled, clipped, vectors):
+    frames, height, width = scaled.shape
+    tile_row = (np.arange(height) // TILE)[:, None]
+    tile_col = (np.arange(width) // TILE)[None, :]
+    y = np.arange(height)[:, None]
+    x = np.arange(width)[None, :]
+
+    moved = np.empty_like(scaled)
+    moved_clipped = np.empty_like(clipped)
+    taps = np.zeros_like(scaled)
+    for f in range(frames):
+        row = y + 2 * vectors[f][tile_row, tile_col, 1]
+        col = x + 2 * vectors[f][tile_row, tile_col, 0]
+        centre_row, centre_col = same_color(row, height), same_color(col, width)
+        moved[f] = scaled[f][centre_row, centre_col]
+        moved_clipped[f] = clipped[f][centre_row, centre_col]
+        for ty in (-2, 0, 2):
+            tap_row = same_color(row + ty, height)
+            for tx in (-2, 0, 2):
+                taps[f] += scaled[f][tap_row, same_color(col + tx, width)]
+    return moved, moved_clipped, taps
+
+
+def record_fields(vectors):
+    dx = vectors[..., 0].astype(np.int64) & 0xFF
+    dy = vectors[..., 1].astype(np.int64) & 0xFF
+    return (dx | dy << 8).reshape(-1).astype(np.uint32)
+
+
+def record_vectors(records, slot):
+    word = records[:, 1 + slot].astype(np.int64)
+    dx = (word & 0xFF) - ((word & 0x80) << 1)
+    dy = (word >> 8 & 0xFF) - ((word >> 8 & 0x80) << 1)
+    return np.stack([dx, dy], axis=1)
+
+
+# truth from the scene
+
+# A tile is compared only where its motion is unambiguous: a full textured tile away from
+# clipped pixels, whose displaced tile lies inside the frame and inside exactly one region of
+# uniform motion.
+def true_vectors(desc, captures, signals, min_texture, headroom=64):
+    tile_cols = ceil_div(desc.width, TILE)
+    tile_rows = ceil_div(desc.height, TILE)
+    reference = captures[desc.ref_index]
+    if reference.region_shifts:
+        raise ValueError("the reference capture must move as a whole")
+    alternates = [f for f in range(desc.frames) if f != desc.ref_index]
+    truth = np.zeros((len(alternates), tile_rows, tile_cols, 2), dtype=np.int64)
+    mask = np.zeros((len(alternates), tile_rows, tile_cols), dtype=bool)
+
+    def bright(f, y0, y1, x0, x1):
+        black = max(desc.frame[f].black)
+        return signals[f][y0:y1, x0:x1].max() + black >= desc.clip - headroom
+
+    ref_signal = signals[desc.ref_index]
+    for slot, f in enumerate(alternates):
+        capture = captures[f]
+        background = np.subtract(capture.shift, reference.shift)
+        regions = [(r[:4], np.subtract(r[4:6], reference.shift)) for r in capture.region_shifts]
+        for k in range(tile_rows):
+            for j in range(tile_cols):
+                y0, x0 = TILE * k, TILE * j
+                y1, x1 = y0 + TILE, x0 + TILE
+                if y1 > desc.height or x1 > desc.width:
+                    continue
+                tile = ref_signal[y0:y1, x0:x1]
+                quads = tile[0::2, 0::2] + tile[0::2, 1::2] + tile[1::2, 0::2] + tile[1::2, 1::2]
+                if (quads / 4.0).std() < min_texture or bright(desc.ref_index, y0, y1, x0, x1):
+                    continue
+
+                exact = []
+                for shift, box in [(background, None)] + [(s, b) for b, s in regions]:
+                    dx, dy = int(shift[0]), int(shift[1])
+                    ty0, ty1, tx0, tx1 = y0 + dy, y1 + dy, x0 + dx, x1 + dx
+                    if ty0 < 0 or tx0 < 0 or ty1 > desc.height or tx1 > desc.width:
+                        continue
+                    if box is None:
+                        covered = any(tx0 < bx1 and bx0 < tx1 and ty0 < by1 and by0 < ty1
+                                      for (bx0, by0, bx1, by1), _ in regions)
+                    else:
+                        bx0, by0, bx1, by1 = box
+                        covered = not (bx0 <= tx0 and tx1 <= bx1 and by0 <= ty0 and ty1 <= by1)
+                    if not covered and not bright(f, ty0, ty1, tx0, tx1):
+                        exact.append((dx // 2, dy // 2))
+                if len(set(exact)) == 1:
+                    truth[slot, k, j] = exact[0]
+                    mask[slot, k, j] = True
+    return truth, mask
+
+
+# self-test against a plain per-pixel search
+
+def scalar_cost(ref, alt, r0, c0, size, u, v, ceiling):
+    height, width = ref.shape
+    sad = count = pixels = 0
+    for r in range(r0, min(r0 + size, height)):
+        for c in range(c0, min(c0 + size, width)):
+            pixels += 1
+            x = int(ref[r, c])
+            y = int(alt[min(max(r + v, 0), height - 1), min(max(c + u, 0), width - 1)])
+            if x < ceiling and y < ceiling:
+                sad += abs(x - y)
+                count += 1
+    return sad, count, 4 * count >= pixels
+
+
+def scalar_search(ref, alt, r0, c0, size, prediction, radius, ceiling, limit=None):
+    results = []
+    for distance in range(radius + 1):
+        for v in range(-radius, radius + 1):
+            for u in range(-radius, radius + 1):
+                if max(abs(u), abs(v)) != distance:
+                    continue
+                cu, cv = prediction[0] + u, prediction[1] + v
+                if limit is not None and (abs(cu) > limit or abs(cv) > limit):
+                    continue
+                sad, count, ok = scalar_cost(ref, alt, r0, c0, size, cu, cv, ceiling)
+                results.append(((cu, cv), sad, count, ok))
+    best = None
+    for vector, sad, count, ok in results:
+        if ok and (best is None or sad * best[2] < best[1] * count):
+            best = (vector, sad, count)
+    return best, {vector: (sad, count, ok) for vector, sad, count, ok in results}
+
+
+def scalar_grid(ref, alt, size, predict, radius, ceiling):
+    rows, cols = ceil_div(ref.shape[0], size), ceil_div(ref.shape[1], size)
+    final = {}
+    for a in range(rows):
+        for b in range(cols):
+            best, _ = scalar_search(ref, alt, size * a, size * b, size, predict(a, b), radius,
+                                    ceiling)
+            if best is not None:
+                final[a, b] = best[0]
+            else:
+                final[a, b] = final[a, b - 1] if b else final[a - 1, 0] if a else (0, 0)
+    return final
+
+
+def scalar_estimate(desc, levels):
+    tile_cols, tile_rows = ceil_div(desc.width, TILE), ceil_div(desc.height, TILE)
+    out = np.zeros((desc.frames, tile_rows, tile_cols, 2), dtype=np.int64)
+    ref1, ref2, ref3 = levels[desc.ref_index]
+    for f in range(desc.frames):
+        if f == desc.ref_index:
+            continue
+        alt1, alt2, alt3 = levels[f]
+        g3 = scalar_grid(ref3, alt3, BLOCK, lambda a, b: (0, 0), G3_RADIUS, desc.ceiling)
+        g2 = scalar_grid(ref2, alt2, BLOCK,
+                         lambda a, b: tuple(4 * e for e in g3[a >> 2, b >> 2]),
+                         FINE_RADIUS, desc.ceiling)
+        final = {}
+        for k in range(tile_rows):
+            for j in range(tile_cols):
+                p = tuple(4 * e for e in g2[k >> 1, j >> 1])
+                best, table = scalar_search(ref1, alt1, 16 * k, 16 * j, 16, p, FINE_RADIUS,
+                                            desc.ceiling, G1_LIMIT)
+                if best is None:
+                    final[k, j] = final[k, j - 1] if j else final[k - 1, 0] if k else (0, 0)
+                    continue
+                vector = best[0]
+                left = final.get((k, j - 1))
+                if left is not None and left in table and table[left][2]:
+                    sad_l, count_l, _ = table[left]
+                    if not (best[1] * count_l + desc.margin * best[2] * count_l
+                            < sad_l * best[2]):
+                        vector = left
+                final[k, j] = vector
+        for (k, j), vector in final.items():
+            out[f, k, j] = vector
+    return out
+
+
+def self_test():
+    sys.path.insert(0, __file__.rsplit("/", 1)[0])
+    import tcn_model as model
+
+    rng = np.random.default_rng(21)
+    trials = [(160, 96, 0, 0), (130, 98, 1, 40), (256, 192, 2, 0), (320, 256, 0, 300)]
+    for width, height, reference, margin in trials:
+        desc = model.Descriptor(mode=model.MODE_BRACKET, frames=3, width=width, height=height)
+        desc.ref_index = reference
+        desc.margin = margin
+        desc.ceiling = 2500
+        y, x = np.mgrid[0:height, 0:width]
+        base = 1200 + 900 * np.sin(0.11 * x + 0.05 * y) * np.cos(0.07 * y - 0.03 * x)
+        levels = []
+        for f in range(3):
+            shift = rng.integers(-40, 41, 2) * 2
+            frame = np.roll(base, (shift[1], shift[0]), axis=(0, 1))
+            frame = frame + rng.normal(0, 30, frame.shape)
+            frame[20:40, 50:90] = 4095
+            frame[64 * f:64 * f + 80, 32:120] = 4095
+            stored = np.clip(np.rint(frame), 0, 4095).astype(np.int64)
+            desc.frame[f].gain = 256
+            levels.append(model.pyramid(desc, f, stored))
+        fast = estimate(desc, levels)
+        slow = scalar_estimate(desc, levels)
+        assert (fast == slow).all(), f"{width}x{height}: vectorized and scalar search differ"
+        print(f"ok   {width}x{height} ref {reference} margin {margin}")
+
+    scaled = rng.integers(-500, 5000, (2, 70, 100))
+    clipped = scaled > 4000
+    vectors = np.zeros((2, 3, 4, 2), dtype=np.int64)
+    moved, moved_clipped, taps = displace(scaled, clipped, vectors)
+    assert (moved == scaled).all() and (moved_clipped == clipped).all()
+    assert (taps[1] == model.tap_sum(model.padded(scaled[1]))).all()
+    vectors[1, 1, 2] = (-3, 5)
+    moved, _, taps = displace(scaled, clipped, vectors)
+    assert moved[1, 40, 70] == scaled[1, 50, 64]
+    assert taps[1, 63, 64] == sum(scaled[1][same_color(np.array(73 + a), 70),
+                                            same_color(np.array(58 + b), 100)]
+                                  for a in (-2, 0, 2) for b in (-2, 0, 2))
+
+    desc = model.Descriptor(mode=model.MODE_BRACKET, frames=3, width=100, height=70, clip=3000)
+    for f, gain in enumerate((256, 512, 1024)):
+        desc.frame[f].gain = gain
+        desc.frame[f].noise_a = [200] * 4
+        desc.frame[f].noise_b = [9] * 4
+    stored = [rng.integers(0, 4096, (70, 100)) for _ in range(3)]
+    still = model.merge(desc, stored)
+    aligned = model.merge(desc, stored, np.zeros((3, 3, 4, 2), dtype=np.int64))
+    assert (still.output == aligned.output).all() and (still.weights == aligned.weights).all()
+    print("ok   displaced windows")
+
+
+if __name__ == "__main__":
+    self_test()

@@ -1,0 +1,6 @@
+rtl/pkg/tcn_pkg.sv
+rtl/lib/tcn_fifo.sv
+rtl/lib/sim/tcn_sram_1r1w.sv
+-f rtl/motion_est/motion_est.f
+dv/checkers/tcn_motion_est_checker.sv
+dv/unit/motion_est/tb_motion_est.sv

@@ -1,0 +1,264 @@
+module tcn_me_reader
+  import tcn_pkg::*;
+  import tcn_me_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     flush_i,
+    input  logic                     halt_i,
+    input  logic                     load_valid_i,
+    output logic                     load_ready_o,
+    input  tcn_me_load_t             load_i,
+    output logic                     me_tf_rd_req_valid_o,
+    input  logic                     tf_me_rd_req_ready_i,
+    output tcn_rreq_t                me_tf_rd_req_o,
+    input  logic                     tf_me_rd_dat_valid_i,
+    output logic                     me_tf_rd_dat_ready_o,
+    // rows are counted in beats, so the burst end is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tcn_rdat_t                tf_me_rd_dat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                     write_o,
+    output logic                     write_ref_o,
+    output logic         [ROW_W-1:0] write_row_o,
+    output tcn_me_row_t              write_data_o,
+    output logic                     done_o,
+    output logic                     idle_o
+);
+
+  localparam int unsigned PageBeats = PAGE_BYTES / BEAT_BYTES;
+  localparam int unsigned RowPx = ROW_BEATS_MAX * BEAT_PX;
+  localparam int unsigned IndexW = $clog2(RowPx);
+  localparam int unsigned FlightW = 8;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StClamp,
+    StIndex,
+    StAddress,
+    StIssue,
+    StWait
+  } state_e;
+
+  state_e state_q;
+  tcn_me_load_t load_q;
+
+  // window geometry
+  logic signed [COORD_W-1:0] col_min_q;
+  logic signed [COORD_W-1:0] row_clamped_q;
+  logic [2:0] beats_q;
+  logic [31:0] row_offset_q;
+  logic [WIN_COLS-1:0][IndexW-1:0] index_q;
+
+  // request side
+  logic [AXI_ADDR_W-1:0] row_addr_q;
+  logic signed [COORD_W-1:0] row_unclamped_q;
+  logic [ROW_W-1:0] rows_issued_q;
+  logic second_q;
+  logic [2:0] page_room;
+  logic [2:0] first_beats;
+  logic split;
+  logic req_fire;
+  logic row_issued;
+  logic [FlightW-1:0] in_flight_q;
+
+  // receive side
+  logic [ROW_BEATS_MAX-1:0][AXI_DATA_W-1:0] beat_q;
+  logic [1:0] beat_index_q;
+  logic [ROW_W-1:0] rows_received_q;
+  logic extract_q;
+  logic [ROW_W-1:0] extract_row_q;
+  logic [RowPx-1:0][GRAY_W-1:0] row_pixels;
+  logic beat_fire;
+  logic row_done;
+
+  function automatic logic signed [COORD_W-1:0] clamp(logic signed [COORD_W-1:0] value,
+                                                      logic signed [COORD_W-1:0] top);
+    if (value < 0) begin
+      return '0;
+    end
+    if (value > top) begin
+      return top;
+    end
+    return value;
+  endfunction
+
+  logic signed [COORD_W-1:0] width_top;
+  logic signed [COORD_W-1:0] height_top;
+  logic signed [COORD_W-1:0] col_max;
+  logic signed [COORD_W-1:0] col_first;
+
+  assign width_top  = COORD_W'(load_q.level_width) - 16'sd1;
+  assign height_top = COORD_W'(load_q.level_height) - 16'sd1;
+  assign col_first  = clamp(load_q.col_start, width_top);
+  assign col_max    = clamp(load_q.col_start + COORD_W'(load_q.cols) - 16'sd1, width_top);
+
+  assign load_ready_o = (state_q == StIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+    end else if (flush_i) begin
+      state_q <= StIdle;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (load_valid_i) begin
+            state_q <= StClamp;
+          end
+        end
+        StClamp:   state_q <= StIndex;
+        StIndex:   state_q <= StAddress;
+        StAddress: state_q <= StIssue;
+        StIssue: begin
+          if (row_issued && (rows_issued_q == load_q.rows - 1'b1)) begin
+            state_q <= StWait;
+          end
+        end
+        StWait: begin
+          if (done_o) begin
+            state_q <= StIdle;
+          end
+        end
+        default:   state_q <= StIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_valid_i && load_ready_o) begin
+      load_q <= load_i;
+    end
+  end
+
+  // geometry setup
+  always_ff @(posedge clk_i) begin
+    if (state_q == StClamp) begin
+      col_min_q     <= {col_first[COORD_W-1:3], 3'd0};
+      beats_q       <= 3'((col_max >>> 3) - (col_first >>> 3) + 16'sd1);
+      row_clamped_q <= clamp(load_q.row_start, height_top);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIndex) begin
+      row_offset_q <= 32'($unsigned(row_clamped_q)) * 32'(load_q.stride);
+      for (int column = 0; column < WIN_COLS; column++) begin
+        index_q[column] <=
+            IndexW'(clamp(load_q.col_start + COORD_W'(column), width_top) - col_min_q);
+      end
+    end
+  end
+
+  // row requests
+  assign page_room   = (row_addr_q[11:4] > 8'(PageBeats - ROW_BEATS_MAX))
+                       ? 3'(PageBeats - 32'(row_addr_q[11:4])) : 3'(ROW_BEATS_MAX);
+  assign split = !second_q && (page_room < beats_q);
+  assign first_beats = split ? page_room : beats_q;
+
+  assign me_tf_rd_req_valid_o = (state_q == StIssue) && !halt_i;
+  assign me_tf_rd_req_o.addr = second_q ? row_addr_q + AXI_ADDR_W'({page_room, 4'd0}) : row_addr_q;
+  assign me_tf_rd_req_o.len   = second_q ? BURST_LEN_W'(beats_q - page_room - 1'b1)
+                                         : BURST_LEN_W'(first_beats - 1'b1);
+  assign req_fire = me_tf_rd_req_valid_o && tf_me_rd_req_ready_i;
+  assign row_issued = req_fire && !split;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q      <= 1'b0;
+      rows_issued_q <= '0;
+    end else if (flush_i) begin
+      second_q      <= 1'b0;
+      rows_issued_q <= '0;
+    end else if (state_q == StAddress) begin
+      second_q      <= 1'b0;
+      rows_issued_q <= '0;
+    end else if (req_fire) begin
+      second_q <= split;
+      if (!split) begin
+        rows_issued_q <= rows_issued_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StAddress) begin
+      row_addr_q      <= load_q.base + AXI_ADDR_W'(row_offset_q) + AXI_ADDR_W'({col_min_q, 1'b0});
+      row_unclamped_q <= load_q.row_start;
+    end else if (row_issued) begin
+      row_unclamped_q <= row_unclamped_q + 16'sd1;
+      if ((row_unclamped_q >= 0) && (row_unclamped_q < height_top)) begin
+        row_addr_q <= row_addr_q + AXI_ADDR_W'(load_q.stride);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else if (flush_i) begin
+      in_flight_q <= '0;
+    end else if (req_fire || beat_fire) begin
+      in_flight_q <= in_flight_q + (req_fire ? FlightW'(me_tf_rd_req_o.len) + 1'b1 : '0)
+                     - FlightW'(beat_fire);
+    end
+  end
+
+  // row assembly
+  assign me_tf_rd_dat_ready_o = 1'b1;
+  assign beat_fire = tf_me_rd_dat_valid_i;
+  assign row_done = beat_fire && (beat_index_q == 2'(beats_q - 1'b1));
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      beat_q[beat_index_q] <= tf_me_rd_dat_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_index_q    <= '0;
+      rows_received_q <= '0;
+      extract_q       <= 1'b0;
+    end else if (flush_i) begin
+      beat_index_q    <= '0;
+      rows_received_q <= '0;
+      extract_q       <= 1'b0;
+    end else begin
+      extract_q <= row_done;
+      if (state_q == StAddress) begin
+        beat_index_q    <= '0;
+        rows_received_q <= '0;
+      end else if (beat_fire) begin
+        beat_index_q <= row_done ? '0 : beat_index_q + 1'b1;
+        if (row_done) begin
+          rows_received_q <= rows_received_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_done) begin
+      extract_row_q <= rows_received_q;
+    end
+  end
+
+  // window row with the edge columns replicated
+  assign row_pixels = beat_q;
+
+  always_comb begin
+    for (int column = 0; column < WIN_COLS; column++) begin
+      write_data_o[column] = row_pixels[index_q[column]];
+    end
+  end
+
+  assign write_o     = extract_q;
+  assign write_ref_o = load_q.to_ref;
+  assign write_row_o = extract_row_q;
+  assign done_o      = extract_q && (extract_row_q == load_q.rows - 1'b1);
+
+  // Data of a halted job is dropped by the fetcher, so only the bus is waited for.
+  assign idle_o      = halt_i || ((state_q == StIdle) && (in_flight_q == '0));
+
+endmodule

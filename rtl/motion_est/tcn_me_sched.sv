@@ -1,0 +1,445 @@
+module tcn_me_sched
+  import tcn_pkg::*;
+  import tcn_me_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            flush_i,
+    input  logic                            start_i,
+    input  tcn_job_t                        jc_mg_job_i,
+    output logic                            load_valid_o,
+    input  logic                            load_ready_i,
+    output tcn_me_load_t                    load_o,
+    input  logic                            load_done_i,
+    output logic                            search_valid_o,
+    input  logic                            search_ready_i,
+    output tcn_me_search_t                  search_o,
+    input  logic                            result_valid_i,
+    input  tcn_me_result_t                  result_i,
+    output logic                            vec_valid_o,
+    input  logic                            vec_ready_i,
+    output tcn_vec_t       [MAX_FRAMES-1:0] vec_o,
+    output logic                            busy_o
+);
+
+  localparam int unsigned G3_COLS = 32;
+  localparam int unsigned G2_COLS = 128;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StTile,
+    StRefBase,
+    StRefLoad,
+    StRefWait,
+    StAltSelect,
+    StPredRead,
+    StPredLatch,
+    StAltLoad,
+    StAltWait,
+    StSearch,
+    StSearchWait,
+    StStore,
+    StPush
+  } state_e;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0] ref_index;
+    logic [COUNT_W-1:0] frames;
+    logic [AXI_ADDR_W-1:0] in_base;
+    logic [31:0] frame_pitch;
+    logic [CEIL_W-1:0] ceiling;
+    logic [MARGIN_W-1:0] margin;
+    tcn_layout_t layout;
+  } job_t;
+
+  typedef struct packed {
+    logic signed [COORD_W-1:0] x;
+    logic signed [COORD_W-1:0] y;
+  } point_t;
+
+  state_e state_q;
+  job_t job_q;
+  tcn_me_level_e level_q;
+  logic [TILE_ROW_W-1:0] tile_row_q;
+  logic [TILE_COL_W-1:0] tile_col_q;
+  logic [FRAME_W:0] alt_q;
+  logic [FRAME_W-1:0] alt;
+  logic last_tile;
+
+  // level geometry
+  logic [31:0] level_offset;
+  logic [15:0] level_stride;
+  logic [WIDTH_W-1:0] level_width;
+  logic [HEIGHT_W-1:0] level_height;
+  logic [2:0] radius;
+  logic wide;
+  logic [COORD_W-1:0] block_row;
+  logic [COORD_W-1:0] block_col;
+  logic [4:0] rows_in_q;
+  logic [4:0] cols_in_q;
+  logic [N_W-1:0] pixels_q;
+  logic [34:0] frame_offset_q;
+
+  // vector buffers
+  logic [4:0] g3_col;
+  logic [6:0] g2_col;
+  logic g3_write;
+  logic g2_write;
+  logic [FRAME_W+4:0] g3_raddr;
+  logic [FRAME_W+6:0] g2_raddr;
+  tcn_vec_t g3_rdata;
+  tcn_vec_t g2_rdata;
+  tcn_vec_t final_vec_q;
+  tcn_vec_t [MAX_FRAMES-1:0] left_q;
+  tcn_vec_t [MAX_FRAMES-1:0] row_first_q;
+  tcn_vec_t [MAX_FRAMES-1:0] vec_set_q;
+  point_t pred_q;
+  point_t fallback_q;
+  point_t left;
+  point_t left_step;
+  logic left_exists;
+  logic left_in_window;
+
+  function automatic logic signed [COORD_W-1:0] widen(logic signed [VEC_W-1:0] value);
+    return COORD_W'(value);
+  endfunction
+
+  function automatic logic [4:0] block_extent(logic [COORD_W-1:0] start, logic [COORD_W-1:0] size,
+                                              logic large_block);
+    logic [COORD_W-1:0] room;
+    room = size - start;
+    if (large_block) begin
+      return (room > 16) ? 5'd16 : 5'(room);
+    end
+    return (room > 8) ? 5'd8 : 5'(room);
+  endfunction
+
+  assign alt = alt_q[FRAME_W-1:0];
+  assign last_tile = (32'(tile_row_q) == 32'(job_q.layout.tile_rows) - 1)
+                     && (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1);
+
+  always_comb begin
+    unique case (level_q)
+      LEVEL_G3: begin
+        level_offset = job_q.layout.g3_offset;
+        level_stride = job_q.layout.g3_stride;
+        level_width  = job_q.layout.g3_width;
+        level_height = job_q.layout.g3_height;
+        radius       = 3'd4;
+        wide         = 1'b0;
+        block_row    = COORD_W'({tile_row_q[TILE_ROW_W-1:3], 3'd0});
+        block_col    = COORD_W'({tile_col_q[TILE_COL_W-1:3], 3'd0});
+      end
+      LEVEL_G2: begin
+        level_offset = job_q.layout.g2_offset;
+        level_stride = job_q.layout.g2_stride;
+        level_width  = job_q.layout.g2_width;
+        level_height = job_q.layout.g2_height;
+        radius       = 3'd2;
+        wide         = 1'b0;
+        block_row    = COORD_W'({tile_row_q[TILE_ROW_W-1:1], 3'd0});
+        block_col    = COORD_W'({tile_col_q[TILE_COL_W-1:1], 3'd0});
+      end
+      default: begin
+        level_offset = job_q.layout.g1_offset;
+        level_stride = job_q.layout.g1_stride;
+        level_width  = job_q.layout.g1_width;
+        level_height = job_q.layout.g1_height;
+        radius       = 3'd2;
+        wide         = 1'b1;
+        block_row    = COORD_W'({tile_row_q, 4'd0});
+        block_col    = COORD_W'({tile_col_q, 4'd0});
+      end
+    endcase
+  end
+
+  // tile and level sequencing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= StIdle;
+      level_q    <= LEVEL_G3;
+      tile_row_q <= '0;
+      tile_col_q <= '0;
+      alt_q      <= '0;
+    end else if (flush_i) begin
+      state_q    <= StIdle;
+      level_q    <= LEVEL_G3;
+      tile_row_q <= '0;
+      tile_col_q <= '0;
+      alt_q      <= '0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            state_q    <= StTile;
+            tile_row_q <= '0;
+            tile_col_q <= '0;
+          end
+        end
+        StTile: begin
+          state_q <= StRefBase;
+          if ((tile_row_q[2:0] == '0) && (tile_col_q[2:0] == '0)) begin
+            level_q <= LEVEL_G3;
+          end else if (!tile_row_q[0] && !tile_col_q[0]) begin
+            level_q <= LEVEL_G2;
+          end else begin
+            level_q <= LEVEL_G1;
+          end
+        end
+        StRefBase: state_q <= StRefLoad;
+        StRefLoad: begin
+          if (load_ready_i) begin
+            state_q <= StRefWait;
+          end
+        end
+        StRefWait: begin
+          if (load_done_i) begin
+            state_q <= StAltSelect;
+            alt_q   <= '0;
+          end
+        end
+        StAltSelect: begin
+          if (alt_q == (FRAME_W + 1)'(job_q.frames)) begin
+            if (level_q == LEVEL_G1) begin
+              state_q <= StPush;
+            end else begin
+              state_q <= StRefBase;
+              level_q <= (level_q == LEVEL_G3) ? LEVEL_G2 : LEVEL_G1;
+            end
+          end else if (alt == job_q.ref_index) begin
+            alt_q <= alt_q + 1'b1;
+          end else begin
+            state_q <= StPredRead;
+          end
+        end
+        StPredRead: state_q <= StPredLatch;
+        StPredLatch: state_q <= StAltLoad;
+        StAltLoad: begin
+          if (load_ready_i) begin
+            state_q <= StAltWait;
+          end
+        end
+        StAltWait: begin
+          if (load_done_i) begin
+            state_q <= StSearch;
+          end
+        end
+        StSearch: begin
+          if (search_ready_i) begin
+            state_q <= StSearchWait;
+          end
+        end
+        StSearchWait: begin
+          if (result_valid_i) begin
+            state_q <= StStore;
+          end
+        end
+        StStore: begin
+          state_q <= StAltSelect;
+          alt_q   <= alt_q + 1'b1;
+        end
+        StPush: begin
+          if (vec_ready_i) begin
+            if (last_tile) begin
+              state_q <= StIdle;
+            end else begin
+              state_q <= StTile;
+              if (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1) begin
+                tile_col_q <= '0;
+                tile_row_q <= tile_row_q + 1'b1;
+              end else begin
+                tile_col_q <= tile_col_q + 1'b1;
+              end
+            end
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StIdle) && start_i) begin
+      job_q <= '{
+          ref_index: jc_mg_job_i.desc.ref_index,
+          frames: jc_mg_job_i.desc.frames,
+          in_base: jc_mg_job_i.desc.in_base,
+          frame_pitch: jc_mg_job_i.desc.frame_pitch,
+          ceiling: jc_mg_job_i.desc.ceiling,
+          margin: jc_mg_job_i.desc.align_margin,
+          layout: jc_mg_job_i.layout
+      };
+    end
+  end
+
+  // block extent and frame offset
+  always_ff @(posedge clk_i) begin
+    if (state_q == StRefBase) begin
+      rows_in_q      <= block_extent(block_row, COORD_W'(level_height), wide);
+      cols_in_q      <= block_extent(block_col, COORD_W'(level_width), wide);
+      frame_offset_q <= 35'(job_q.ref_index) * 35'(job_q.frame_pitch);
+    end else if (state_q == StPredRead) begin
+      frame_offset_q <= 35'(alt) * 35'(job_q.frame_pitch);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StRefLoad) begin
+      pixels_q <= rows_in_q * cols_in_q;
+    end
+  end
+
+  // window loads
+  assign load_valid_o = (state_q == StRefLoad) || (state_q == StAltLoad);
+
+  always_comb begin
+    load_o.base         = job_q.in_base + AXI_ADDR_W'(frame_offset_q) + AXI_ADDR_W'(level_offset);
+    load_o.stride       = level_stride;
+    load_o.level_width  = level_width;
+    load_o.level_height = level_height;
+    load_o.to_ref       = (state_q == StRefLoad);
+    if (state_q == StRefLoad) begin
+      load_o.row_start = block_row;
+      load_o.col_start = block_col;
+      load_o.rows      = wide ? ROW_W'(16) : ROW_W'(8);
+      load_o.cols      = wide ? COL_W'(16) : COL_W'(8);
+    end else begin
+      load_o.row_start = block_row + pred_q.y - COORD_W'(radius);
+      load_o.col_start = block_col + pred_q.x - COORD_W'(radius);
+      load_o.rows      = wide ? ROW_W'(20) : (level_q == LEVEL_G3) ? ROW_W'(16) : ROW_W'(12);
+      load_o.cols      = wide ? COL_W'(20) : (level_q == LEVEL_G3) ? COL_W'(16) : COL_W'(12);
+    end
+  end
+
+  // vector buffers
+  assign g3_col   = tile_col_q[7:3];
+  assign g2_col   = tile_col_q[7:1];
+  assign g3_raddr = {alt, (level_q == LEVEL_G3 && g3_col != '0) ? g3_col - 1'b1 : g3_col};
+  assign g2_raddr = {alt, (level_q == LEVEL_G2 && g2_col != '0) ? g2_col - 1'b1 : g2_col};
+  assign g3_write = (state_q == StStore) && (level_q == LEVEL_G3);
+  assign g2_write = (state_q == StStore) && (level_q == LEVEL_G2);
+
+  tcn_sram_1r1w #(
+      .DEPTH(MAX_FRAMES * G3_COLS),
+      .WIDTH($bits(tcn_vec_t))
+  ) u_g3_vectors (
+      .clk_i  (clk_i),
+      .we_i   (g3_write),
+      .waddr_i({alt, g3_col}),
+      .wdata_i(final_vec_q),
+      .re_i   (state_q == StPredRead),
+      .raddr_i(g3_raddr),
+      .rdata_o(g3_rdata)
+  );
+
+  tcn_sram_1r1w #(
+      .DEPTH(MAX_FRAMES * G2_COLS),
+      .WIDTH($bits(tcn_vec_t))
+  ) u_g2_vectors (
+      .clk_i  (clk_i),
+      .we_i   (g2_write),
+      .waddr_i({alt, g2_col}),
+      .wdata_i(final_vec_q),
+      .re_i   (state_q == StPredRead),
+      .raddr_i(g2_raddr),
+      .rdata_o(g2_rdata)
+  );
+
+  // prediction and fallback
+  always_ff @(posedge clk_i) begin
+    if (state_q == StPredLatch) begin
+      unique case (level_q)
+        LEVEL_G3: begin
+          pred_q     <= '{x: '0, y: '0};
+          fallback_q <= '{x: widen(g3_rdata.dx), y: widen(g3_rdata.dy)};
+          if ((tile_row_q[7:3] == '0) && (g3_col == '0)) begin
+            fallback_q <= '{x: '0, y: '0};
+          end
+        end
+        LEVEL_G2: begin
+          pred_q     <= '{x: widen(g3_rdata.dx) <<< 2, y: widen(g3_rdata.dy) <<< 2};
+          fallback_q <= '{x: widen(g2_rdata.dx), y: widen(g2_rdata.dy)};
+          if ((tile_row_q[7:1] == '0) && (g2_col == '0)) begin
+            fallback_q <= '{x: '0, y: '0};
+          end
+        end
+        default: begin
+          pred_q <= '{x: widen(g2_rdata.dx) <<< 2, y: widen(g2_rdata.dy) <<< 2};
+          if (tile_col_q != '0) begin
+            fallback_q <= '{x: widen(left_q[alt].dx), y: widen(left_q[alt].dy)};
+          end else if (tile_row_q != '0) begin
+            fallback_q <= '{x: widen(row_first_q[alt].dx), y: widen(row_first_q[alt].dy)};
+          end else begin
+            fallback_q <= '{x: '0, y: '0};
+          end
+        end
+      endcase
+    end
+  end
+
+  // searches
+  assign left = '{x: widen(left_q[alt].dx), y: widen(left_q[alt].dy)};
+  assign left_step = '{x: left.x - pred_q.x, y: left.y - pred_q.y};
+  assign left_exists = (level_q == LEVEL_G1) && (tile_col_q != '0);
+  assign left_in_window = left_exists
+                          && (left_step.x >= -2) && (left_step.x <= 2)
+                          && (left_step.y >= -2) && (left_step.y <= 2)
+                          && (left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
+                          && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
+
+  assign search_valid_o = (state_q == StSearch);
+  assign search_o = '{
+          wide: wide,
+          limit: (level_q == LEVEL_G1),
+          radius: radius,
+          rows_in: rows_in_q,
+          cols_in: cols_in_q,
+          pixels: pixels_q,
+          pred_x: pred_q.x,
+          pred_y: pred_q.y,
+          left_in_window: left_in_window,
+          left_dx: 4'(left_step.x),
+          left_dy: 4'(left_step.y),
+          margin: job_q.margin,
+          ceiling: job_q.ceiling
+      };
+
+  // final vector
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StSearchWait) && result_valid_i) begin
+      if ((level_q == LEVEL_G1) && result_i.left_kept) begin
+        final_vec_q <= left_q[alt];
+      end else if (result_i.best_valid) begin
+        final_vec_q.dx <= VEC_W'(pred_q.x + COORD_W'(result_i.best_dx));
+        final_vec_q.dy <= VEC_W'(pred_q.y + COORD_W'(result_i.best_dy));
+      end else begin
+        final_vec_q.dx <= VEC_W'(fallback_q.x);
+        final_vec_q.dy <= VEC_W'(fallback_q.y);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StStore) && (level_q == LEVEL_G1)) begin
+      left_q[alt] <= final_vec_q;
+      if (tile_col_q == '0) begin
+        row_first_q[alt] <= final_vec_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_set_q <= '0;
+    end else if (flush_i || (state_q == StTile)) begin
+      vec_set_q <= '0;
+    end else if ((state_q == StStore) && (level_q == LEVEL_G1)) begin
+      vec_set_q[alt] <= final_vec_q;
+    end
+  end
+
+  assign vec_valid_o = (state_q == StPush);
+  assign vec_o       = vec_set_q;
+  assign busy_o      = (state_q != StIdle);
+
+endmodule
