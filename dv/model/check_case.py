@@ -8,8 +8,11 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from tcn_align import record_vectors  # noqa: E402
 from tcn_float import error_figures  # noqa: E402
 from tcn_model import OUT_MAX  # noqa: E402
+
+DRAIN_BOUND = 65
 
 
 def read_results(path):
@@ -147,6 +150,65 @@ class Checker:
             differ = int(np.count_nonzero(image != self.expected_reference(n)))
             self.report(f"job {n} {source} pixels != input", differ, "0", differ == 0)
 
+    def check_halts(self, specs):
+        for n, spec in enumerate(specs):
+            name = f"halt {n}"
+            if f"halt_{n}_irq" not in self.results:
+                self.report(f"{name} finished", "no", "yes", False)
+                continue
+            cause = self.results.get(f"halt_{n}_cause")
+            self.report(f"{name} cause", cause, spec["cause"], cause == spec["cause"])
+            late = self.results.get(f"halt_{n}_late_requests", -1)
+            self.report(f"{name} AR and AW issued after it", late, "0", late == 0)
+            strobes = self.results.get(f"halt_{n}_late_strobes", -1)
+            self.report(f"{name} W beats with strobes after it", strobes, "0", strobes == 0)
+            drain = self.results[f"halt_{n}_drain"]
+            self.report(f"{name} cycles after last traffic", drain, f"<= {DRAIN_BOUND}",
+                        drain <= DRAIN_BOUND)
+            for key, figure in (("min_reads", "reads"), ("min_writes", "writes"),
+                                ("min_owed_beats", "owed_beats")):
+                if key in spec:
+                    value = self.results.get(f"halt_{n}_{figure}", -1)
+                    self.report(f"{name} {figure.replace('_', ' ')} outstanding", value,
+                                f">= {spec[key]}", value >= spec[key])
+            if "merging" in spec:
+                value = self.results.get(f"halt_{n}_merging", -1)
+                self.report(f"{name} while a merge runs", value, int(spec["merging"]),
+                            value == int(spec["merging"]))
+        extra = sum(1 for key in self.results if key.endswith("_cause")) - len(specs)
+        self.report("halts not described by the case", extra, "0", extra == 0)
+
+    def check_resets(self, specs):
+        for n, spec in enumerate(specs):
+            for key, figure in (("min_reads", "reads"), ("min_writes", "writes"),
+                                ("min_owed_beats", "owed_beats")):
+                if key in spec:
+                    value = self.results.get(f"reset_{n}_{figure}", -1)
+                    self.report(f"reset {n} {figure.replace('_', ' ')} outstanding", value,
+                                f">= {spec[key]}", value >= spec[key])
+
+    def check_vectors(self, spec):
+        # the records are the model's, and the memory compare holds the design's to them
+        for n in spec.get("jobs", [spec.get("job", 0)]):
+            if f"vec_truth_{n}" not in self.arrays.files:
+                self.report(f"job {n} vector truth", "missing", "present", False)
+                continue
+            records = self.arrays[f"records_{n}"]
+            truth = self.arrays[f"vec_truth_{n}"]
+            mask = self.arrays[f"vec_mask_{n}"]
+            compared = wrong = 0
+            for slot in range(len(truth)):
+                found = record_vectors(records, slot).reshape(truth[slot].shape)
+                differ = (found != truth[slot]).any(axis=2) & mask[slot]
+                compared += int(mask[slot].sum())
+                wrong += int(differ.sum())
+            self.report(f"job {n} textured tiles with vectors", compared,
+                        f">= {spec.get('min_tiles', 1)}", compared >= spec.get("min_tiles", 1))
+            self.report(f"job {n} vectors != scene motion", wrong, "0", wrong == 0)
+            missing = sum(1 for slot, k, j in spec.get("tiles", []) if not mask[slot, k, j])
+            if "tiles" in spec:
+                self.report(f"job {n} named tiles not compared", missing, "0", missing == 0)
+
     def run(self):
         if self.model_only:
             print("model only: status, byte counts and cycle counts are not checked")
@@ -169,6 +231,14 @@ class Checker:
                 self.check_reference_regions(spec)
             elif name == "static_input":
                 self.check_static_input(spec)
+            elif name == "vectors":
+                self.check_vectors(spec)
+            elif name == "halts":
+                if not self.model_only:
+                    self.check_halts(spec)
+            elif name == "resets":
+                if not self.model_only:
+                    self.check_resets(spec)
             else:
                 self.report(f"unknown check {name}", "-", "-", False)
         print(f"{self.passed} passed, {self.failed} failed")

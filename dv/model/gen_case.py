@@ -8,6 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import tcn_align  # noqa: E402
 import tcn_float  # noqa: E402
 import tcn_model as model  # noqa: E402
 import tcn_scene as scene  # noqa: E402
@@ -24,6 +25,12 @@ IN_BASE = 0x1000_0000
 OUT_BASE = 0x4000_0000
 STATS_BASE = 0x7000_0000
 JOB_SPACING = 0x0400_0000
+HALT_SETTLE = 100
+RESET_PROBE_BEAT = 0x0ABC_0123
+
+# ERR_INFO client codes of each buffer, read and write; 7 where the buffer is never used that way
+CLIENT_NONE = 7
+BUFFER_CLIENTS = {"in": (3, 0), "out": (CLIENT_NONE, 1), "stats": (CLIENT_NONE, 2)}
 
 
 def number(value):
@@ -44,6 +51,30 @@ def per_frame(value, frames, channels=False):
     elif not isinstance(value, list):
         value = [value] * frames
     return list(value)
+
+
+def buffers(desc):
+    lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
+    cols, rows = model.tile_grid(desc)
+    spans = {"in": (desc.in_base, desc.frames * max(desc.frame_pitch, lay.region)),
+             "out": (desc.out_base, desc.height * desc.out_stride)}
+    if desc.stats:
+        spans["stats"] = (desc.stats_base, 32 * cols * rows)
+    return spans
+
+
+def buffer_address(desc, spec):
+    if not isinstance(spec, dict):
+        return number(spec)
+    kind = spec.get("buffer", "in")
+    if kind == "in":
+        lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
+        return desc.in_base + spec.get("frame", 0) * desc.frame_pitch + spec.get("row", 0) * lay.rs
+    if kind == "out":
+        return desc.out_base + spec.get("row", 0) * desc.out_stride
+    if kind == "stats":
+        return desc.stats_base + 32 * spec.get("tile", 0)
+    raise KeyError(f"unknown buffer {kind}")
 
 
 def apply_fields(desc, fields):
@@ -103,7 +134,7 @@ class Job:
                 if "noise_b" not in fields:
                     desc.frame[f].noise_b = [b] * 4
 
-        lay = model.layout(desc.width, desc.height, desc.pyramid)
+        lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
         if "in_base" not in fields:
             desc.in_base = IN_BASE + index * JOB_SPACING
         if "out_base" not in fields:
@@ -113,7 +144,7 @@ class Job:
         if "frame_pitch" not in fields:
             desc.frame_pitch = up256(lay.region)
         if "out_stride" not in fields:
-            desc.out_stride = model.up64(4 * desc.width)
+            desc.out_stride = model.up64((2 if desc.curve else 4) * desc.width)
         if "ceiling" not in fields:
             desc.ceiling = max(0, min(0xFFFF, desc.software_ceiling()))
         self.desc = desc
@@ -263,8 +294,11 @@ class CaseBuilder:
         self.apb = []
         self.streams = []
         self.accepted_jobs = []
-        self.irq_causes = 0
-        self.max_cycles = self.estimate_cycles()
+        self.tags = []
+        self.halt_causes = 0
+        self.resets = 0
+        self.probe_strays = False
+        self.max_cycles = self.case.get("config", {}).get("max_cycles", self.estimate_cycles())
 
     def estimate_cycles(self):
         config = self.case.get("config", {})
@@ -310,6 +344,41 @@ class CaseBuilder:
             self.write(r.IRQ_STATUS, r.IRQ_PUSH_REFUSED)
         else:
             self.accepted_jobs.append(job)
+            self.tags.append((outcome.desc, outcome.tag))
+
+    def stage(self, index):
+        job = self.jobs[index]
+        self.apb.append(f"# stage job {job.index} id {job.desc.job_id:04x}")
+        for address, value in job.desc.register_writes(self.regs):
+            self.write(address, value)
+        return job
+
+    # A push that lands while the halt drains, with the descriptor staged beforehand.
+    def push_while_draining(self, index):
+        r = self.regs
+        outcome = self.model.push(self.jobs[index].desc.copy())
+        if outcome.code != model.PUSH_HALTED:
+            raise ValueError(f"a push during a halt gives code {outcome.code}")
+        self.write(r.CTRL, r.CTRL_PUSH, error=True)
+        self.read(r.PUSH_RESULT, model.PUSH_HALTED, 0xF)
+        self.read(r.STATUS, r.STATUS_HALTED | r.STATUS_DRAINING,
+                  r.STATUS_HALTED | r.STATUS_DRAINING | r.STATUS_QUEUE_COUNT_MASK)
+        self.read(r.IRQ_STATUS, r.IRQ_PUSH_REFUSED, r.IRQ_PUSH_REFUSED)
+        self.write(r.IRQ_STATUS, r.IRQ_PUSH_REFUSED)
+
+    def halt_finished(self, cause):
+        r = self.regs
+        idle = r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY | r.STATUS_MERGE_BUSY \
+            | r.STATUS_HALTED | r.STATUS_DRAINING
+        self.apb.append(f"HALT_WAIT {self.max_cycles}")
+        self.read(r.IRQ_STATUS, cause, r.IRQ_AXI_ERROR | r.IRQ_ABORTED)
+        self.read(r.STATUS, r.STATUS_HALTED, idle)
+        if cause == r.IRQ_AXI_ERROR:
+            self.apb.append("CHECK_ERR")
+            self.apb.append("CHECK_AXI_ERRORS")
+        self.apb.append(f"DELAY {HALT_SETTLE}")
+        self.read(r.STATUS, r.STATUS_HALTED, idle)
+        self.halt_causes |= cause
 
     def stream(self, step):
         writer = StreamWriter(self.rng, step.get("junk", self.case.get("junk_bits", False)),
@@ -340,24 +409,133 @@ class CaseBuilder:
     def wait_done(self, count):
         r = self.regs
         self.model.wait_done(count)
-        result = self.model.results[count - 1]
+        result = self.model.results[-1]
         flags = (r.LAST_DONE_FRAME_ERROR if result.frame_error else 0) | \
             (r.LAST_DONE_SEQUENCE_ERROR if result.sequence_error else 0)
         self.poll(r.JOBS_DONE, 0xFFFFFFFF, count)
         self.read(r.LAST_DONE, result.desc.job_id | flags, 0x3FFFF)
 
-    def abort(self):
+    def abort(self, step):
         r = self.regs
+        if "push_during" in step:
+            self.stage(step["push_during"])
         self.model.abort()
         self.write(r.CTRL, r.CTRL_ABORT)
-        self.poll(r.IRQ_STATUS, r.IRQ_ABORTED, r.IRQ_ABORTED)
-        self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_DRAINING)
+        self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_QUEUE_COUNT_MASK)
+        if "push_during" in step:
+            self.push_while_draining(step["push_during"])
+        self.halt_finished(r.IRQ_ABORTED)
+
+    def error_halt(self, step):
+        r = self.regs
+        if "push_during" in step:
+            self.stage(step["push_during"])
+        self.poll(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED)
+        self.model.halt()
+        if step.get("abort_during"):
+            self.write(r.CTRL, r.CTRL_ABORT)
+        self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_QUEUE_COUNT_MASK)
+        if "push_during" in step:
+            self.push_while_draining(step["push_during"])
+        self.halt_finished(r.IRQ_AXI_ERROR)
+
+    # curve banks
+
+    def curve_points(self, spec):
+        if spec == "identity":
+            return [min(64 * i, model.CURVE_MAX) for i in range(model.CURVE_POINTS)]
+        if spec == "random":
+            points = self.rng.integers(0, model.CURVE_MAX + 1, model.CURVE_POINTS)
+            points[:2] = [model.CURVE_MAX, 0]
+            points[-2:] = [0, model.CURVE_MAX]
+            return points.tolist()
+        if len(spec) != model.CURVE_POINTS:
+            raise ValueError(f"a curve has {model.CURVE_POINTS} points")
+        return [number(p) for p in spec]
+
+    def curve_access(self, bank, word, value, expect):
+        r = self.regs
+        if self.model.curve_bank_settling(bank):
+            raise ValueError(f"bank {bank} is written while a job using it may complete; "
+                             f"wait for the job first")
+        accepted = self.model.curve_write(bank, word, value)
+        if expect is not None and expect != ("ok" if accepted else "refused"):
+            raise ValueError(f"write to bank {bank} word {word} is "
+                             f"{'accepted' if accepted else 'refused'}, case expects {expect}")
+        self.write(r.CURVE_WORD(bank, word), value, error=not accepted)
+        return accepted
+
+    # Junk in the unlisted bits and in the missing odd point of word 128 must be dropped.
+    def curve(self, step):
+        bank = step["curve"]
+        points = self.curve_points(step.get("points", "identity"))
+        self.apb.append(f"# curve bank {bank}")
+        for word in range(model.CURVE_WORDS):
+            even = points[2 * word]
+            odd = points[2 * word + 1] if 2 * word + 1 < model.CURVE_POINTS else \
+                int(self.rng.integers(0, 1 << 14))
+            junk = int(self.rng.integers(0, 4)) << 14 | int(self.rng.integers(0, 4)) << 30
+            self.curve_access(bank, word, even | odd << 16 | junk, step.get("expect"))
+        if step.get("readback", True):
+            for word in range(model.CURVE_WORDS):
+                self.read(self.regs.CURVE_WORD(bank, word), self.model.curve_read(bank, word))
+
+    def curve_word(self, step):
+        bank, word, value = (number(v) for v in step["curve_word"])
+        self.curve_access(bank, word, value, step.get("expect"))
+        if word < model.CURVE_WORDS:
+            self.read(self.regs.CURVE_WORD(bank, word), self.model.curve_read(bank, word))
 
     def clear_abort(self):
         r = self.regs
         self.model.clear_halt()
         self.write(r.IRQ_STATUS, r.IRQ_ABORTED)
         self.read(r.STATUS, 0, r.STATUS_HALTED | r.STATUS_DRAINING)
+        self.halt_causes &= ~r.IRQ_ABORTED
+
+    def clear_error(self):
+        r = self.regs
+        self.model.clear_halt()
+        self.write(r.IRQ_STATUS, r.IRQ_AXI_ERROR)
+        self.read(r.STATUS, 0, r.STATUS_HALTED | r.STATUS_DRAINING)
+        self.read(r.IRQ_STATUS, 0, r.IRQ_AXI_ERROR)
+        self.read(r.ERR_INFO, 0)
+        self.read(r.ERR_ADDR_LO, 0)
+        self.read(r.ERR_ADDR_HI, 0)
+        self.halt_causes &= ~r.IRQ_AXI_ERROR
+
+    def enable_halt_irq(self):
+        r = self.regs
+        self.write(r.IRQ_ENABLE, r.IRQ_AXI_ERROR | r.IRQ_ABORTED)
+
+    def reset(self, step):
+        self.model.reset()
+        self.resets += 1
+        self.halt_causes = 0
+        self.probe_strays = False
+        self.apb.append(f"RESET {step['reset']}")
+        self.enable_halt_irq()
+
+    # One start-of-frame beat waits through the reset, so the block drops it as a frame.
+    def reset_access(self, step):
+        self.model.reset()
+        self.resets += 1
+        self.halt_causes = 0
+        self.probe_strays = True
+        writer = StreamWriter(self.rng, False)
+        writer.items.append(model.Beats(np.array([RESET_PROBE_BEAT], np.uint32),
+                                        np.array([1], np.uint8), np.array([1], np.uint8)))
+        self.model.stream(writer.items)
+        index = len(self.streams)
+        self.streams.append(writer)
+        self.apb.append(f"RESET_ACCESS {step['reset_access']} {index}")
+        self.apb.append("STREAM_WAIT")
+        r = self.regs
+        self.read(r.PROTO_ERRORS, 2)
+        self.read(r.FRAMES_DROPPED, self.model.ingest.frames_dropped)
+        causes = r.IRQ_PROTOCOL_ERROR | r.IRQ_FRAME_DROPPED
+        self.read(r.IRQ_STATUS, causes, 0x1FF)
+        self.enable_halt_irq()
 
     def default_timeline(self):
         steps = [{"push": n} for n in range(len(self.jobs))]
@@ -371,6 +549,7 @@ class CaseBuilder:
         r = self.regs
         self.read(r.ID, r.ID_VALUE)
         self.read(r.VERSION, r.VERSION_VALUE)
+        self.enable_halt_irq()
         for step in self.case.get("timeline") or self.default_timeline():
             if "push" in step:
                 self.push(step)
@@ -379,41 +558,68 @@ class CaseBuilder:
             elif "wait_done" in step:
                 self.wait_done(step["wait_done"])
             elif "abort" in step:
-                self.abort()
+                self.abort(step)
+            elif "error_halt" in step:
+                self.error_halt(step)
             elif "clear_abort" in step:
                 self.clear_abort()
+            elif "clear_error" in step:
+                self.clear_error()
+            elif "wait_reads" in step:
+                self.apb.append(f"WAIT_READS {step['wait_reads']} {self.max_cycles}")
+            elif "reset_access" in step:
+                self.reset_access(step)
+            elif "reset" in step:
+                self.reset(step)
             elif "delay" in step:
                 self.apb.append(f"DELAY {step['delay']}")
             elif "check_queue" in step:
                 self.read(r.STATUS, self.model.queue_count(), r.STATUS_QUEUE_COUNT_MASK)
             elif "mark" in step:
                 self.apb.append(f"MARK {step['mark']}")
+            elif "curve" in step:
+                self.curve(step)
+            elif "curve_word" in step:
+                self.curve_word(step)
             else:
                 raise KeyError(f"unknown step {step}")
 
         accepted = len(self.model.accepted)
-        if len(self.model.results) != accepted:
-            raise ValueError("every accepted job must be waited for in the timeline")
+        if len(self.model.results) + len(self.model.dropped) != accepted:
+            raise ValueError("every accepted job must be waited for or halted in the timeline")
         self.final_checks()
         self.apb.append("END")
 
     def final_checks(self):
         r = self.regs
+        config = self.case.get("config", {})
         ingest = self.model.ingest
         results = self.model.results
-        self.read(r.JOBS_DONE, len(results))
+        completed = self.model.completed
+        strays = bool(config.get("strays")) or self.probe_strays
+        self.read(r.JOBS_DONE, completed)
         self.read(r.FRAMES_DROPPED, ingest.frames_dropped)
         self.read(r.SEQ_ERRORS, ingest.seq_errors)
         self.read(r.FRAME_ERRORS, ingest.frame_errors)
-        self.read(r.AXI_ERRORS, 0)
-        self.read(r.PROTO_ERRORS, 0)
-        if results:
+        if config.get("errors") or config.get("errors_at"):
+            self.apb.append("CHECK_AXI_ERRORS")
+        else:
+            self.read(r.AXI_ERRORS, 0)
+        if not strays:
+            self.read(r.PROTO_ERRORS, 0)
+        if completed:
             self.read(r.LAST_INGESTED, results[-1].desc.job_id, 0xFFFF)
-        self.read(r.STATUS, 0, r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY
+        halted = r.STATUS_HALTED if self.model.halted else 0
+        self.read(r.STATUS, halted, r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY
                   | r.STATUS_MERGE_BUSY | r.STATUS_HALTED | r.STATUS_DRAINING)
 
-        causes = 0
-        if results:
+        causes = self.halt_causes
+        mask = 0x1FF & ~r.IRQ_PUSH_REFUSED
+        if strays:
+            causes |= r.IRQ_PROTOCOL_ERROR
+            if self.resets and config.get("strays"):
+                mask &= ~r.IRQ_PROTOCOL_ERROR
+        if completed:
             causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
         if ingest.frame_errors:
             causes |= r.IRQ_FRAME_ERROR
@@ -421,7 +627,6 @@ class CaseBuilder:
             causes |= r.IRQ_SEQUENCE_ERROR
         if ingest.frames_dropped:
             causes |= r.IRQ_FRAME_DROPPED
-        mask = 0x1FF & ~(r.IRQ_ABORTED | r.IRQ_PUSH_REFUSED)
         self.read(r.IRQ_STATUS, causes, mask)
 
     # files
@@ -438,14 +643,41 @@ class CaseBuilder:
             "w_ready_pct": config.get("w_ready_pct", int(self.rng.integers(60, 101))),
             "max_cycles": self.max_cycles,
         }
+        if config.get("pair_errors"):
+            values["pair_errors"] = 1
         lines = [f"{key} {value}" for key, value in values.items()]
         for channel, burst, resp in config.get("errors", []):
             lines.append(f"error {channel} {burst} {resp}")
+        for channel, where, resp in config.get("errors_at", []):
+            desc = self.jobs[where["job"]].desc if isinstance(where, dict) else None
+            lines.append(f"error_at {channel} {buffer_address(desc, where)} {resp}")
+        for channel, ident, cycle in config.get("strays", []):
+            lines.append(f"stray {channel} {ident} {cycle}")
+        for desc, tag in self.tags:
+            for kind, (base, size) in buffers(desc).items():
+                read_client, write_client = BUFFER_CLIENTS[kind]
+                lines.append(f"region {base} {size} {desc.job_id} {tag} {read_client} "
+                             f"{write_client}")
+        for base, size in self.unchecked_ranges():
+            lines.append(f"unchecked {base} {size}")
         if self.case.get("dump_out", True):
             for n, result in enumerate(self.model.results):
                 d = result.desc
-                lines.append(f"dump_out {n} {d.out_base} {d.width} {d.height} {d.out_stride}")
+                # the dump reads 32-bit pixels, so curve jobs are checked by their bytes only
+                if not d.curve:
+                    lines.append(f"dump_out {n} {d.out_base} {d.width} {d.height} "
+                                 f"{d.out_stride}")
         return "\n".join(lines) + "\n"
+
+    # Bytes of a halted job are undefined, so its buffers are left out of the written-bytes check.
+    def unchecked_ranges(self):
+        ranges = [span for desc in self.model.dropped for span in buffers(desc).values()]
+        for entry in self.case.get("unchecked", []):
+            if isinstance(entry, dict):
+                ranges.extend(buffers(self.jobs[entry["job"]].desc).values())
+            else:
+                ranges.append((number(entry[0]), number(entry[1])))
+        return ranges
 
     def expect_text(self):
         lines = [f"# {self.model.memory.byte_count()} bytes"]
@@ -453,14 +685,15 @@ class CaseBuilder:
         return "\n".join(lines) + "\n"
 
     def ideal_bytes(self, desc):
-        lay = model.layout(desc.width, desc.height, desc.pyramid)
+        lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
         raw = desc.frames * (3 * desc.width // 2) * desc.height
         levels = 0
-        if desc.pyramid:
+        if model.writes_pyramid(desc):
             levels = desc.frames * 2 * (lay.w1 * lay.h1 + lay.w2 * lay.h2 + lay.w3 * lay.h3)
         cols, rows = model.tile_grid(desc)
         stats = 32 * cols * rows if desc.stats else 0
-        return 2 * raw + 2 * levels + 4 * desc.width * desc.height + stats
+        pixel_bytes = 2 if desc.curve else 4
+        return 2 * raw + 2 * levels + pixel_bytes * desc.width * desc.height + stats
 
     def metadata(self):
         arrays = {}
@@ -477,6 +710,13 @@ class CaseBuilder:
             if d.ref_index < len(job.signals):
                 truth = 16.0 * job.signals[d.ref_index] * d.frame[d.ref_index].gain / 256.0
                 arrays[f"truth_{n}"] = np.clip(truth, 0, model.OUT_MAX)
+            arrays[f"records_{n}"] = result.records
+            vector_check = self.case.get("checks", {}).get("vectors")
+            if d.align and vector_check and len(job.captures) == d.frames:
+                truth, mask = tcn_align.true_vectors(d, job.captures, job.signals,
+                                                     vector_check.get("min_texture", 40))
+                arrays[f"vec_truth_{n}"] = truth
+                arrays[f"vec_mask_{n}"] = mask
             jobs.append({
                 "job_id": d.job_id,
                 "frames": d.frames,

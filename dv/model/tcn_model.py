@@ -4,7 +4,14 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+import tcn_align
+
 OUT_MAX = (1 << 20) - 1
+CURVE_MAX = (1 << 14) - 1
+CURVE_POINTS = 257
+CURVE_WORDS = 129
+CURVE_BANKS = 2
+CURVE_FRAC_BITS = 12
 RAW_MAX = 4095
 TILE = 32
 QUEUE_DEPTH = 4
@@ -78,7 +85,10 @@ class Descriptor:
     out_base: int = 0
     out_stride: int = 0
     stats_base: int = 0
+    margin: int = 0
     frame: list = field(default_factory=lambda: [FrameSettings() for _ in range(8)])
+    # bank contents the job will use, fixed at push
+    curve_points: list = None
 
     def copy(self):
         return copy.deepcopy(self)
@@ -128,6 +138,7 @@ class Descriptor:
             (r.DESC_OUT_STRIDE, self.out_stride & 0xFFFFFF),
             (r.DESC_STATS_BASE_LO, self.stats_base & 0xFFFFFFFF),
             (r.DESC_STATS_BASE_HI, (self.stats_base >> 32) & 0xFF),
+            (r.DESC_ALIGN, self.margin & 0xFFFF),
         ]
         for f, fs in enumerate(self.frame):
             writes.append((r.FRAME_GAIN(f), r.field("FRAME_GAIN_GAIN", fs.gain)
@@ -156,6 +167,10 @@ class Layout:
     s3: int
     o3: int
     region: int
+
+
+def writes_pyramid(desc):
+    return bool(desc.pyramid or desc.align)
 
 
 def layout(width, height, pyramid):
@@ -202,13 +217,13 @@ def validate(desc, queue_count=0, halted=False):
     bases = (desc.in_base, desc.out_base, desc.stats_base)
     if any(b % 256 for b in bases) or desc.frame_pitch % 256:
         return PUSH_ALIGNMENT
-    if desc.out_stride % 64 or desc.out_stride < 4 * w:
+    if desc.out_stride % 64 or desc.out_stride < (2 if desc.curve else 4) * w:
         return PUSH_ALIGNMENT
 
-    if desc.frame_pitch < layout(w, h, desc.pyramid).region:
+    if desc.frame_pitch < layout(w, h, writes_pyramid(desc)).region:
         return PUSH_PITCH
 
-    if desc.align or desc.denoise or desc.curve:
+    if desc.denoise:
         return PUSH_FEATURE
 
     if any(desc.pedestal > b for fs in frames for b in fs.black):
@@ -536,7 +551,7 @@ class MergeResult:
     fallback: int
 
 
-def merge(desc, stored):
+def merge(desc, stored, vectors=None):
     frames = desc.frames
     h, w = desc.height, desc.width
     channel = channel_map(h, w)
@@ -545,6 +560,9 @@ def merge(desc, stored):
     scaled = np.stack([(stored[f] - desc.pedestal) * desc.frame[f].gain for f in range(frames)])
     blacks = [np.array(desc.frame[f].black, dtype=np.int64)[channel] for f in range(frames)]
     clipped = np.stack([stored[f] + blacks[f] - desc.pedestal > desc.clip for f in range(frames)])
+    taps = None
+    if vectors is not None:
+        scaled, clipped, taps = tcn_align.displace(scaled, clipped, vectors)
 
     ref_padded = padded(scaled[reference])
     m9 = tap_sum(ref_padded)
@@ -556,7 +574,7 @@ def merge(desc, stored):
     for f in range(frames):
         if f == reference:
             continue
-        d9 = tap_sum(padded(scaled[f]) - ref_padded)
+        d9 = tap_sum(padded(scaled[f]) - ref_padded) if taps is None else taps[f] - m9
         d = mean_of_nine(np.abs(d9))
         a = np.array(desc.frame[f].noise_a, dtype=np.int64)[channel]
         b = np.array(desc.frame[f].noise_b, dtype=np.int64)[channel]
@@ -572,6 +590,17 @@ def merge(desc, stored):
     return MergeResult(output, weights, scaled, ref_clipped, fallback)
 
 
+def apply_curve(points, values):
+    points = np.asarray(points, dtype=np.int64)
+    values = np.asarray(values, dtype=np.int64)
+    segment = values >> CURVE_FRAC_BITS
+    frac = values & ((1 << CURVE_FRAC_BITS) - 1)
+    low = points[segment]
+    slope = points[segment + 1] - low
+    step = (slope * frac + (1 << (CURVE_FRAC_BITS - 1))) >> CURVE_FRAC_BITS
+    return np.clip(low + step, 0, CURVE_MAX)
+
+
 def tile_grid(desc):
     return ceil_div(desc.width, TILE), ceil_div(desc.height, TILE)
 
@@ -584,7 +613,7 @@ def tile_sums(image, desc):
     return full.reshape(rows, TILE, cols, TILE).sum(axis=(1, 3))
 
 
-def statistics(desc, result):
+def statistics(desc, result, vectors=None):
     cols, rows = tile_grid(desc)
     ones = np.ones((desc.height, desc.width), dtype=np.int64)
     pixels = tile_sums(ones, desc)
@@ -597,6 +626,8 @@ def statistics(desc, result):
     for slot, f in enumerate(alternates):
         mean = tile_sums(result.weights[f], desc) // pixels
         records[:, :, 1 + slot] = (mean & 0x1FF) << 16
+        if vectors is not None:
+            records[:, :, 1 + slot] |= tcn_align.record_fields(vectors[f]).reshape(rows, cols)
     return records.reshape(rows * cols, 8)
 
 
@@ -652,6 +683,7 @@ class JobResult:
     records: np.ndarray
     frame_error: bool = False
     sequence_error: bool = False
+    vectors: np.ndarray = None
 
 
 def words_to_bytes(values, width_bytes):
@@ -662,26 +694,34 @@ def words_to_bytes(values, width_bytes):
 
 
 def run_job(desc, raw_frames, memory=None):
-    lay = layout(desc.width, desc.height, desc.pyramid)
+    lay = layout(desc.width, desc.height, writes_pyramid(desc))
     stored = [store_values(desc, f, raw_frames[f].astype(np.int64)) for f in range(desc.frames)]
+    levels = None
+    if writes_pyramid(desc):
+        levels = [pyramid(desc, f, stored[f]) for f in range(desc.frames)]
 
     if memory is not None:
         for f in range(desc.frames):
             region = desc.in_base + f * desc.frame_pitch
             memory.write_rows(region, lay.rs, pack_raw(stored[f]))
-            if desc.pyramid:
-                g1, g2, g3 = pyramid(desc, f, stored[f])
+            if levels is not None:
+                g1, g2, g3 = levels[f]
                 memory.write_rows(region + lay.o1, lay.s1, words_to_bytes(g1, 2))
                 memory.write_rows(region + lay.o2, lay.s2, words_to_bytes(g2, 2))
                 memory.write_rows(region + lay.o3, lay.s3, words_to_bytes(g3, 2))
 
-    result = merge(desc, stored)
-    records = statistics(desc, result)
+    vectors = tcn_align.estimate(desc, levels) if desc.align else None
+    result = merge(desc, stored, vectors)
+    records = statistics(desc, result, vectors)
     if memory is not None:
-        memory.write_rows(desc.out_base, desc.out_stride, words_to_bytes(result.output, 4))
+        if desc.curve:
+            curved = apply_curve(desc.curve_points, result.output)
+            memory.write_rows(desc.out_base, desc.out_stride, words_to_bytes(curved, 2))
+        else:
+            memory.write_rows(desc.out_base, desc.out_stride, words_to_bytes(result.output, 4))
         if desc.stats:
             memory.write(desc.stats_base, words_to_bytes(records, 4).reshape(-1))
-    return JobResult(desc, lay, raw_frames, stored, result, records)
+    return JobResult(desc, lay, raw_frames, stored, result, records, vectors=vectors)
 
 
 # a whole case: pushes, stream and completions in program order
@@ -691,50 +731,101 @@ class PushOutcome:
     desc: Descriptor
     code: int
     slot: int = -1
+    tag: int = -1
 
 
 class CaseModel:
     def __init__(self):
         self.ingest = IngestModel()
         self.accepted = []
+        self.queue = []
+        self.dropped = []
         self.pushes = []
         self.completed = 0
+        self.pushed_since_reset = 0
         self.halted = False
         self.memory = MemoryImage()
         self.results = []
+        self.curve_banks = [[0] * CURVE_POINTS for _ in range(CURVE_BANKS)]
 
     def queue_count(self):
-        return len(self.accepted) - self.completed
+        return len(self.queue)
 
+    # Tags are assumed to follow push order from reset, as the slots of a ring of four.
     def push(self, desc):
         code = validate(desc, self.queue_count(), self.halted)
         outcome = PushOutcome(desc.copy(), code)
+        if code == PUSH_OK and desc.curve:
+            outcome.desc.curve_points = list(self.curve_banks[desc.curve_bank])
         if code == PUSH_OK:
             outcome.slot = len(self.accepted)
+            outcome.tag = self.pushed_since_reset % QUEUE_DEPTH
+            self.pushed_since_reset += 1
             self.accepted.append(outcome.desc)
+            self.queue.append(outcome.desc)
             self.ingest.push(outcome.desc)
         self.pushes.append(outcome)
         return outcome
+
+    def curve_bank_busy(self, bank):
+        return any(d.curve and d.curve_bank == bank for d in self.queue)
+
+    # A job whose frames have all arrived may complete at any time, so a write to its bank
+    # has no single expected outcome.
+    def curve_bank_settling(self, bank):
+        return any(j.desc.curve and j.desc.curve_bank == bank for j in self.ingest.done)
+
+    def curve_write(self, bank, word, value):
+        # true when the write is accepted, false when it answers PSLVERR
+        if word >= CURVE_WORDS or self.curve_bank_busy(bank):
+            return False
+        points = self.curve_banks[bank]
+        points[2 * word] = value & CURVE_MAX
+        if 2 * word + 1 < CURVE_POINTS:
+            points[2 * word + 1] = (value >> 16) & CURVE_MAX
+        return True
+
+    def curve_read(self, bank, word):
+        points = self.curve_banks[bank]
+        value = points[2 * word]
+        if 2 * word + 1 < CURVE_POINTS:
+            value |= points[2 * word + 1] << 16
+        return value
 
     def stream(self, items):
         self.ingest.play(items)
 
     def wait_done(self, count):
-        while len(self.results) < count:
-            index = len(self.results)
-            if index >= len(self.ingest.done):
-                raise RuntimeError(f"job {index} never receives all its frames")
-            job = self.ingest.done[index]
+        while self.completed < count:
+            if not self.ingest.done:
+                raise RuntimeError(f"job {len(self.results)} never receives all its frames")
+            job = self.ingest.done.pop(0)
             result = run_job(job.desc, job.frames, self.memory)
             result.frame_error = job.frame_error
             result.sequence_error = job.sequence_error
             self.results.append(result)
-        self.completed = max(self.completed, count)
+            self.queue.pop(0)
+            self.completed += 1
+
+    # A halt drops every queued job, whatever stage it had reached.
+    def halt(self):
+        self.dropped.extend(self.queue)
+        self.queue = []
+        self.ingest.pending.clear()
+        self.ingest.job = None
+        self.ingest.done.clear()
+        self.halted = True
 
     def abort(self):
-        if self.queue_count() or self.ingest.job is not None:
-            raise NotImplementedError("memory contents after a halt with jobs in flight")
-        self.halted = True
+        self.halt()
 
     def clear_halt(self):
         self.halted = False
+
+    def reset(self):
+        self.halt()
+        self.halted = False
+        self.ingest = IngestModel()
+        self.completed = 0
+        self.pushed_since_reset = 0
+        self.curve_banks = [[0] * CURVE_POINTS for _ in range(CURVE_BANKS)]

@@ -38,6 +38,21 @@ def smooth_texture(height, width, rng, low, high, waves=6):
     return low + (high - low) * image
 
 
+def layered_texture(height, width, rng, low, high, scales=(160, 80, 40, 20)):
+    # coarse waves keep the upper pyramid levels textured, so a coarse-to-fine search can lock
+    y, x = np.mgrid[0:height, 0:width].astype(np.float64)
+    image = np.zeros((height, width))
+    for scale in scales:
+        for _ in range(3):
+            fx, fy = rng.uniform(-1, 1, size=2) / scale
+            image += np.sin(2 * np.pi * (fx * x + fy * y) + rng.uniform(0, 2 * np.pi))
+    image -= image.min()
+    span = image.max()
+    if span > 0:
+        image /= span
+    return low + (high - low) * image
+
+
 @dataclass
 class Capture:
     exposure: float = 1.0
@@ -52,13 +67,21 @@ class Scene:
     # noiseless signal in DN above black at exposure 1.0
     truth: np.ndarray
     bayer: int = 0
+    # border drawn around the frame, so a shifted capture brings in new content instead of wrapping
+    margin: int = 0
 
 
 def make_scene(spec, width, height, bayer, rng):
+    margin = spec.get("margin", 0)
+    if margin % 2:
+        raise ValueError("the scene margin must be even to keep the Bayer phase")
+    width, height = width + 2 * margin, height + 2 * margin
     kind = spec.get("texture", "smooth")
     low, high = spec.get("level", [200, 3000])
     if kind == "flat":
         base = np.full((height, width), float(low))
+    elif kind == "layered":
+        base = layered_texture(height, width, rng, low, high)
     elif kind == "ramp":
         base = np.linspace(low, high, width)[None, :].repeat(height, axis=0)
     else:
@@ -68,25 +91,30 @@ def make_scene(spec, width, height, bayer, rng):
         response = np.array(COLOR_RESPONSE)[bayer_colors(height, width, bayer)]
         base = base * response
 
-    y, x = np.mgrid[0:height, 0:width]
+    y, x = np.mgrid[0:height, 0:width] - margin
     for cx, cy, radius, value in spec.get("highlights", []):
         inside = (x - cx) ** 2 + (y - cy) ** 2 <= radius ** 2
         base = np.where(inside, float(value), base)
     for x0, y0, x1, y1, value in spec.get("rects", []):
-        base[y0:y1, x0:x1] = float(value)
-    return Scene(base, bayer)
+        base[y0 + margin:y1 + margin, x0 + margin:x1 + margin] = float(value)
+    return Scene(base, bayer, margin)
 
 
-def shifted(image, dx, dy):
+def shifted(image, dx, dy, margin=0):
     if dx % 2 or dy % 2:
         raise ValueError("shifts must be even to keep the Bayer phase")
-    return np.roll(image, (dy, dx), axis=(0, 1))
+    if not margin:
+        return np.roll(image, (dy, dx), axis=(0, 1))
+    if abs(dx) > margin or abs(dy) > margin:
+        raise ValueError(f"shift {dx}, {dy} is beyond the scene margin {margin}")
+    height, width = image.shape[0] - 2 * margin, image.shape[1] - 2 * margin
+    return image[margin - dy:margin - dy + height, margin - dx:margin - dx + width].copy()
 
 
 def capture_signal(scene, capture):
-    signal = shifted(scene.truth, *capture.shift)
+    signal = shifted(scene.truth, *capture.shift, scene.margin)
     for x0, y0, x1, y1, dx, dy in capture.region_shifts:
-        moved = shifted(scene.truth, dx, dy)
+        moved = shifted(scene.truth, dx, dy, scene.margin)
         signal[y0:y1, x0:x1] = moved[y0:y1, x0:x1]
     signal = signal * capture.exposure
     for x0, y0, x1, y1, delta in capture.offset_rects:

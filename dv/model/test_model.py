@@ -316,7 +316,10 @@ def test_validation_order():
     assert code(out_stride=4 * 64 - 64) == model.PUSH_ALIGNMENT
     assert code(stats_base=0x7000_0080) == model.PUSH_ALIGNMENT
     assert code(frame_pitch=256, align=1) == model.PUSH_PITCH
-    assert code(curve=1, pedestal=100) == model.PUSH_FEATURE
+    assert code(curve=1, pedestal=100) == model.PUSH_PEDESTAL
+    assert code(curve=1, denoise=1, pedestal=100) == model.PUSH_FEATURE
+    assert code(curve=1, out_stride=2 * 64) == model.PUSH_OK
+    assert code(out_stride=2 * 64) == model.PUSH_ALIGNMENT
     assert code(pedestal=65) == model.PUSH_PEDESTAL
     trial = desc.copy()
     trial.frame[1].gain = 300

@@ -7,6 +7,7 @@ dv/checkers/tcn_job_ctrl_checker.sv
 dv/checkers/tcn_ingress_checker.sv
 dv/checkers/tcn_ingress_pyramid_checker.sv
 dv/checkers/tcn_tile_fetch_checker.sv
+dv/checkers/tcn_motion_est_checker.sv
 dv/checkers/tcn_merge_checker.sv
 dv/checkers/tcn_out_write_checker.sv
 dv/tb/tcn_tb_axi_memory.sv

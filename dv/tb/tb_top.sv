@@ -6,6 +6,17 @@ module tb_top;
   localparam int unsigned HalfPeriod = 1300;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned ApbMaxWait = 1000;
+  localparam int unsigned UnitsIdleCycles = 200;
+
+  // A halt cause must be set within 64 cycles of the last response or owed W beat. One more
+  // cycle passes before irq_o is sampled high, because the cause is a flop.
+  localparam longint unsigned DrainBound = 65;
+  localparam logic [APB_DATA_W-1:0] ProbeJobId = 32'h0000_a5c3;
+  localparam logic [AXI_ID_W-1:0] ProbeId = AXI_ID_W'(5);
+
+  // cycles a halt may take to reach the masters before a new AR or AW, or a W beat with strobes,
+  // counts against it
+  localparam longint unsigned HaltReach = 8;
 
   // The testbench drives the reset from its command process and the clock has a start value.
   // verilator lint_off SYNCASYNCNET
@@ -87,7 +98,39 @@ module tb_top;
   longint unsigned merge_dones[$];
   longint unsigned max_cycles = 64'd1_000_000;
   bit commands_done;
+  bit commands_started;
   string current_command;
+
+  // halt bookkeeping
+  typedef struct {
+    bit by_error;
+    longint unsigned start;
+    longint unsigned irq;
+    longint unsigned last_traffic;
+    longint unsigned drain;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned owed_beats;
+    bit merging;
+    int unsigned late_requests;
+    int unsigned late_strobes;
+  } halt_record_t;
+
+  halt_record_t halts[$];
+  halt_record_t resets[$];
+  halt_record_t halt_now;
+  bit halt_pending;
+  bit merge_active;
+  bit irq_previous;
+  int unsigned errors_seen;
+  longint unsigned ar_offered;
+  longint unsigned aw_offered;
+  bit ar_waiting;
+  bit aw_waiting;
+
+  // first cycles after a reset
+  int unsigned edges_since_reset;
+  bit access_check_armed;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -182,6 +225,7 @@ module tb_top;
 
   tcn_tb_pixel_source u_source (
       .clk_i          (clk),
+      .rst_ni         (rst_n),
       .s_axis_tvalid_o(s_axis_tvalid),
       .s_axis_tready_i(s_axis_tready),
       .s_axis_tdata_o (s_axis_tdata),
@@ -203,16 +247,153 @@ module tb_top;
       .s_apb_pslverr_i(s_apb_pslverr)
   );
 
-  // merge stage probes
-  always @(posedge clk) begin
-    if (rst_n && u_dut.jc_mg_start) merge_starts.push_back(cycle);
-    if (rst_n && u_dut.ow_jc_done) merge_dones.push_back(cycle);
-  end
-
   function automatic void fail(string message);
     $display("tb: FAIL at cycle %0d: %s", cycle, message);
     failures.push_back(message);
   endfunction
+
+  function automatic void start_halt(bit by_error);
+    halt_pending = 1'b1;
+    halt_now = '{
+        by_error: by_error,
+        start: cycle,
+        irq: 0,
+        last_traffic: 0,
+        drain: 0,
+        reads: u_memory.reads.size(),
+        writes: u_memory.writes.size() + u_memory.responses.size(),
+        owed_beats: u_memory.owed_write_beats(),
+        merging: merge_active,
+        late_requests: 0,
+        late_strobes: 0
+    };
+    if (by_error) begin
+      halt_now.start = u_memory.first_error.cycle;
+      halt_now.reads = u_memory.first_error.reads;
+      halt_now.writes = u_memory.first_error.writes;
+      halt_now.owed_beats = u_memory.first_error.owed_beats;
+    end
+  endfunction
+
+  // Monitor state is updated in place with blocking assignments.
+  // verilator lint_off BLKSEQ
+
+  // The first error response starts a halt, and the next rise of irq_o ends it. Only the halt
+  // causes are enabled while a case waits for one.
+  always @(posedge clk) begin
+    longint unsigned since;
+    if (!rst_n) begin
+      halt_pending = 1'b0;
+      merge_active = 1'b0;
+      errors_seen  = 0;
+      irq_previous = 1'b0;
+    end else begin
+      // merge stage probes
+      if (u_dut.jc_mg_start) begin
+        merge_starts.push_back(cycle);
+        merge_active = 1'b1;
+      end
+      if (u_dut.ow_jc_done) begin
+        merge_dones.push_back(cycle);
+        merge_active = 1'b0;
+      end
+
+      if (u_memory.error_responses != errors_seen) begin
+        if (!halt_pending && u_memory.first_error.valid) start_halt(1'b1);
+        errors_seen = u_memory.error_responses;
+      end
+
+      // requests first offered once the halt has had time to reach the masters
+      if (m_axi_arvalid && !ar_waiting) ar_offered = cycle;
+      if (m_axi_awvalid && !aw_waiting) aw_offered = cycle;
+      if (halt_pending && m_axi_arvalid && m_axi_arready && ar_offered > halt_now.start + HaltReach)
+        halt_now.late_requests++;
+      if (halt_pending && m_axi_awvalid && m_axi_awready && aw_offered > halt_now.start + HaltReach)
+        halt_now.late_requests++;
+      if (halt_pending && m_axi_wvalid && m_axi_wready && m_axi_wstrb != '0 &&
+          cycle > halt_now.start + HaltReach)
+        halt_now.late_strobes++;
+      ar_waiting = m_axi_arvalid && !m_axi_arready;
+      aw_waiting = m_axi_awvalid && !m_axi_awready;
+
+      if (irq && !irq_previous && halt_pending) begin
+        halt_now.irq = cycle;
+        halt_now.last_traffic = u_memory.last_traffic_cycle;
+        since = halt_now.start > halt_now.last_traffic ? halt_now.start : halt_now.last_traffic;
+        halt_now.drain = cycle - since;
+        if (u_memory.outstanding() != 0) begin
+          fail($sformatf("halt ended with traffic outstanding: %s", u_memory.traffic_state()));
+        end
+        if (halt_now.drain > DrainBound) begin
+          fail($sformatf(
+               "halt cause raised %0d cycles after the last response or W beat", halt_now.drain));
+        end
+        halts.push_back(halt_now);
+        halt_pending = 1'b0;
+        merge_active = 1'b0;
+      end
+      irq_previous = irq;
+    end
+  end
+
+  // Outputs are quiet in reset. In the first cycle after it every ready is high, and the
+  // transfers offered at the next edge are taken.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edges_since_reset = 0;
+      if (s_axis_tready || s_apb_pready || irq) begin
+        fail($sformatf("in reset: tready %0b pready %0b irq %0b", s_axis_tready, s_apb_pready, irq
+             ));
+      end
+      if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready) begin
+        fail($sformatf(
+             "in reset: arvalid %0b awvalid %0b wvalid %0b rready %0b bready %0b",
+             m_axi_arvalid,
+             m_axi_awvalid,
+             m_axi_wvalid,
+             m_axi_rready,
+             m_axi_bready
+             ));
+      end
+    end else begin
+      edges_since_reset++;
+      if (access_check_armed && edges_since_reset == 1) begin
+        if (!s_axis_tready || !m_axi_rready || !m_axi_bready) begin
+          fail($sformatf(
+               "first cycle after reset: tready %0b rready %0b bready %0b",
+               s_axis_tready,
+               m_axi_rready,
+               m_axi_bready
+               ));
+        end
+      end
+      if (access_check_armed && edges_since_reset == 2) begin
+        if (!(s_axis_tvalid && s_axis_tready)) begin
+          fail($sformatf(
+               "stream beat offered after reset not taken (tvalid %0b tready %0b)",
+               s_axis_tvalid,
+               s_axis_tready
+               ));
+        end
+        if (!(m_axi_rvalid && m_axi_rready && axi_r_stray)) begin
+          fail($sformatf(
+               "R response offered after reset not taken (rvalid %0b rready %0b)",
+               m_axi_rvalid,
+               m_axi_rready
+               ));
+        end
+        if (!(m_axi_bvalid && m_axi_bready && axi_b_stray)) begin
+          fail($sformatf(
+               "B response offered after reset not taken (bvalid %0b bready %0b)",
+               m_axi_bvalid,
+               m_axi_bready
+               ));
+        end
+        access_check_armed = 1'b0;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
 
   task automatic apb_write(logic [APB_ADDR_W-1:0] address, logic [APB_DATA_W-1:0] data,
                            bit expect_error);
@@ -221,6 +402,20 @@ module tb_top;
     bit timed_out;
     string seen;
     u_host.transfer(1'b1, address, data, 4'hf, ApbMaxWait, unused, error, timed_out);
+    if (!timed_out && !error && address == APB_ADDR_W'(tcn_reg_const(
+            "CTRL"
+        )) && (data & tcn_reg_const(
+            "CTRL_ABORT"
+        )) != 0 && !halt_pending) begin
+      start_halt(1'b0);
+    end
+    if (!timed_out && !error && address == APB_ADDR_W'(tcn_reg_const(
+            "IRQ_STATUS"
+        )) && (data & tcn_reg_const(
+            "IRQ_AXI_ERROR"
+        )) != 0) begin
+      u_memory.rearm_error_capture();
+    end
     if (timed_out) fail($sformatf("APB write to %03h never completed", address));
     else if (error != expect_error) begin
       seen = error ? "PSLVERR, expected OKAY" : "OKAY, expected PSLVERR";
@@ -243,11 +438,127 @@ module tb_top;
     end
   endtask
 
+  function automatic void note_reset();
+    resets.push_back('{by_error: 1'b0, start: cycle, irq: 0, last_traffic: 0, drain: 0,
+                     reads: u_memory.reads.size(),
+                     writes: u_memory.writes.size() + u_memory.responses.size(),
+                     owed_beats: u_memory.owed_write_beats(), merging: merge_active,
+                     late_requests: 0, late_strobes: 0});
+  endfunction
+
   task automatic apply_reset(int unsigned cycles);
     @(posedge clk);
+    if (commands_started) note_reset();
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  // The APB setup phase shares the edge that releases the reset. Stream and AXI responses are
+  // offered from the next edge, the earliest that AMBA allows.
+  task automatic reset_with_access(int unsigned cycles, string stream_path);
+    logic [APB_DATA_W-1:0] data;
+    logic error;
+    bit timed_out;
+    int problems;
+
+    @(posedge clk);
+    note_reset();
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    u_memory.add_stray(1'b0, ProbeId);
+    u_memory.add_stray(1'b1, ProbeId);
+    u_source.append_file(stream_path, problems);
+    if (problems != 0) fail($sformatf("%s has %0d bad lines", stream_path, problems));
+    access_check_armed = 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      u_host.transfer(1'b1, APB_ADDR_W'(tcn_reg_const("DESC_JOB_ID")), ProbeJobId, 4'hf, ApbMaxWait,
+                      data, error, timed_out);
+    join
+    if (timed_out || error || u_host.wait_states != 0) begin
+      fail($sformatf(
+           "APB write in the first cycle after reset: error %0b, %0d wait states",
+           error,
+           u_host.wait_states
+           ));
+    end
+    u_host.transfer(1'b0, APB_ADDR_W'(tcn_reg_const("DESC_JOB_ID")), '0, 4'h0, ApbMaxWait, data,
+                    error, timed_out);
+    if (timed_out || error || u_host.wait_states != 0 || data != ProbeJobId) begin
+      fail($sformatf(
+           "APB read after reset: %08h, error %0b, %0d wait states", data, error, u_host.wait_states
+           ));
+    end
+    while (access_check_armed) @(posedge clk);
+  endtask
+
+  task automatic check_error_capture();
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    logic [APB_DATA_W-1:0] expected;
+    bit ok;
+    int client;
+    int region;
+
+    if (!u_memory.first_error.valid) begin
+      fail("no error response was sent to capture");
+      return;
+    end
+    region = -1;
+    foreach (settings.regions[i]) begin
+      if (u_memory.first_error.address >= settings.regions[i].base &&
+          u_memory.first_error.address - settings.regions[i].base < settings.regions[i].bytes)
+        region = i;
+    end
+    if (region < 0) begin
+      fail($sformatf("error address %010h is in no job buffer", u_memory.first_error.address));
+      return;
+    end
+    client = u_memory.first_error.on_b ? settings.regions[region].write_client :
+        settings.regions[region].read_client;
+    expected = 32'h1 | (32'(u_memory.first_error.on_b) << 1) |
+        (32'(u_memory.first_error.resp) << 2) | (32'(settings.regions[region].tag & 3) << 4) |
+        (32'(client & 7) << 8) | (32'(settings.regions[region].job_id & 16'hffff) << 16);
+
+    apb_read(APB_ADDR_W'(tcn_reg_const("ERR_INFO")), info, ok);
+    if (ok && info != expected) begin
+      fail($sformatf(
+           "ERR_INFO reads %08h, expected %08h (%s, resp %0d, client %0d, tag %0d, job %04h)",
+           info,
+           expected,
+           u_memory.first_error.on_b ? "B" : "R",
+           u_memory.first_error.resp,
+           client,
+           settings.regions[region].tag,
+           settings.regions[region].job_id
+           ));
+    end
+    apb_read(APB_ADDR_W'(tcn_reg_const("ERR_ADDR_LO")), low, ok);
+    if (ok && low != u_memory.first_error.address[31:0]) begin
+      fail($sformatf(
+           "ERR_ADDR_LO reads %08h, expected %08h", low, u_memory.first_error.address[31:0]));
+    end
+    apb_read(APB_ADDR_W'(tcn_reg_const("ERR_ADDR_HI")), high, ok);
+    if (ok && high != 32'(u_memory.first_error.address[39:32])) begin
+      fail($sformatf(
+           "ERR_ADDR_HI reads %08h, expected %08h", high, 32'(u_memory.first_error.address[39:32])
+           ));
+    end
+  endtask
+
+  task automatic check_error_count();
+    logic [APB_DATA_W-1:0] data;
+    bit ok;
+    apb_read(APB_ADDR_W'(tcn_reg_const("AXI_ERRORS")), data, ok);
+    if (ok && data != u_memory.error_responses) begin
+      fail($sformatf(
+           "AXI_ERRORS reads %0d after %0d error responses", data, u_memory.error_responses));
+    end
   endtask
 
   task automatic run_commands(string path);
@@ -371,6 +682,56 @@ module tb_top;
           apply_reset(first);
         end
 
+        "RESET_ACCESS": begin
+          if ($sscanf(line, "%s %d %d", command, first, second) != 3) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          reset_with_access(first, $sformatf("%s/stream_%0d.txt", case_dir, second));
+        end
+
+        "WAIT_READS": begin
+          if ($sscanf(line, "%s %d %d", command, first, second) != 3) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (u_memory.reads.size() < int'(first) && cycle - start < 64'(second)) begin
+            @(posedge clk);
+          end
+          if (u_memory.reads.size() < int'(first)) begin
+            fail($sformatf(
+                 "apb.txt:%0d: %0d reads outstanding, never %0d",
+                 line_number,
+                 u_memory.reads.size(),
+                 first
+                 ));
+          end
+        end
+
+        "HALT_WAIT": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (halt_pending && cycle - start < 64'(first)) @(posedge clk);
+          if (halt_pending) begin
+            fail($sformatf(
+                 "apb.txt:%0d: halt not finished after %0d cycles (%s)",
+                 line_number,
+                 first,
+                 u_memory.traffic_state()
+                 ));
+          end else if (halts.size() == 0) begin
+            fail($sformatf("apb.txt:%0d: no halt was started", line_number));
+          end
+        end
+
+        "CHECK_ERR": check_error_capture();
+
+        "CHECK_AXI_ERRORS": check_error_count();
+
         "MARK": begin
           if ($sscanf(line, "%s %s", command, name) != 2) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
@@ -419,9 +780,51 @@ module tb_top;
     foreach (merge_starts[i]) $fwrite(fd, "merge_start_%0d %0d\n", i, merge_starts[i]);
     foreach (merge_dones[i]) $fwrite(fd, "merge_done_%0d %0d\n", i, merge_dones[i]);
     if (u_memory.strays_total != 0) $fwrite(fd, "strays %0d\n", u_memory.strays_total);
+    foreach (halts[i]) begin
+      $fwrite(fd, "halt_%0d_cause %s\n", i, halts[i].by_error ? "error" : "abort");
+      $fwrite(fd, "halt_%0d_start %0d\n", i, halts[i].start);
+      $fwrite(fd, "halt_%0d_irq %0d\n", i, halts[i].irq);
+      $fwrite(fd, "halt_%0d_drain %0d\n", i, halts[i].drain);
+      $fwrite(fd, "halt_%0d_reads %0d\n", i, halts[i].reads);
+      $fwrite(fd, "halt_%0d_writes %0d\n", i, halts[i].writes);
+      $fwrite(fd, "halt_%0d_owed_beats %0d\n", i, halts[i].owed_beats);
+      $fwrite(fd, "halt_%0d_merging %0d\n", i, halts[i].merging);
+      $fwrite(fd, "halt_%0d_late_requests %0d\n", i, halts[i].late_requests);
+      $fwrite(fd, "halt_%0d_late_strobes %0d\n", i, halts[i].late_strobes);
+    end
+    if (halt_pending) $fwrite(fd, "halt_unfinished %0d\n", halt_now.start);
+    foreach (resets[i]) begin
+      $fwrite(fd, "reset_%0d_start %0d\n", i, resets[i].start);
+      $fwrite(fd, "reset_%0d_reads %0d\n", i, resets[i].reads);
+      $fwrite(fd, "reset_%0d_writes %0d\n", i, resets[i].writes);
+      $fwrite(fd, "reset_%0d_owed_beats %0d\n", i, resets[i].owed_beats);
+      $fwrite(fd, "reset_%0d_merging %0d\n", i, resets[i].merging);
+    end
+    $fwrite(fd, "axi_errors %0d\n", u_memory.error_responses);
     $fwrite(fd, "mismatches %0d\n", mismatches);
     $fwrite(fd, "status %s\n", failures.size() == 0 ? "PASS" : "FAIL");
     $fclose(fd);
+  endtask
+
+  // with no job queued or running, every unit must report idle within a short time
+  task automatic check_units_idle();
+    logic [APB_DATA_W-1:0] status;
+    bit ok;
+    int unsigned waited;
+    apb_read(APB_ADDR_W'(tcn_reg_const("STATUS")), status, ok);
+    if (!ok || status[7:0] != '0) return;
+    waited = 0;
+    while (!(u_dut.in_jc_idle && u_dut.tf_jc_idle && u_dut.ow_jc_idle && u_dut.mg_jc_idle
+             && u_dut.me_jc_idle)) begin
+      @(posedge clk);
+      waited++;
+      if (waited == UnitsIdleCycles) begin
+        fail($sformatf("units not idle %0d cycles after the last job: in %0b tf %0b ow %0b mg %0b me %0b",
+                       waited, u_dut.in_jc_idle, u_dut.tf_jc_idle, u_dut.ow_jc_idle,
+                       u_dut.mg_jc_idle, u_dut.me_jc_idle));
+        return;
+      end
+    end
   endtask
 
   task automatic finish_case(bit bus_usable);
@@ -429,10 +832,14 @@ module tb_top;
     int problems;
 
     if (bus_usable) check_strays();
+    if (bus_usable) check_units_idle();
 
     u_memory.check_image({case_dir, "/expect.txt"}, mismatches, problems);
     if (problems != 0) fail($sformatf("expect.txt has %0d bad lines", problems));
     if (mismatches != 0) fail($sformatf("%0d bytes differ from expect.txt", mismatches));
+    if (settings.pair_errors && !u_memory.pair_sent) begin
+      fail("the paired R and B error responses never went out together");
+    end
     if (u_memory.protocol_notes != 0) begin
       fail($sformatf("the memory saw %0d misplaced wlast beats", u_memory.protocol_notes));
     end
@@ -488,6 +895,7 @@ module tb_top;
 
     apply_reset(ResetCycles);
 
+    commands_started = 1'b1;
     fork
       run_commands({case_dir, "/apb.txt"});
     join_none

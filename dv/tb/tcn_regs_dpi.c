@@ -35,6 +35,9 @@ static const struct tcn_named_value tcn_constants[] = {
   {"CTRL_PUSH", TCN_CTRL_PUSH},
   {"CTRL_ABORT", TCN_CTRL_ABORT},
   {"IRQ_PROTOCOL_ERROR", TCN_IRQ_PROTOCOL_ERROR},
+  {"IRQ_AXI_ERROR", TCN_IRQ_AXI_ERROR},
+  {"IRQ_ABORTED", TCN_IRQ_ABORTED},
+  {"DESC_JOB_ID", TCN_DESC_JOB_ID},
   {"DESC_CTRL", TCN_DESC_CTRL},
   {"DESC_STATS_BASE_HI", TCN_DESC_STATS_BASE_HI},
 };
@@ -55,7 +58,7 @@ static const unsigned tcn_staging[] = {
   TCN_DESC_DN_STRENGTH(1), TCN_DESC_DN_STRENGTH(2), TCN_DESC_DN_STRENGTH(3),
   TCN_DESC_IN_BASE_LO,    TCN_DESC_IN_BASE_HI,    TCN_DESC_FRAME_PITCH,
   TCN_DESC_OUT_BASE_LO,   TCN_DESC_OUT_BASE_HI,   TCN_DESC_OUT_STRIDE,
-  TCN_DESC_STATS_BASE_LO, TCN_DESC_STATS_BASE_HI,
+  TCN_DESC_STATS_BASE_LO, TCN_DESC_STATS_BASE_HI, TCN_DESC_ALIGN,
 };
 
 /* 1 when the byte address selects a register; bits 1:0 are ignored */
@@ -65,6 +68,9 @@ int tcn_reg_mapped(int address) {
   if (word <= TCN_FRAME_ERRORS) return 1;
   for (i = 0; i < sizeof(tcn_staging) / sizeof(tcn_staging[0]); i++) {
     if (word == tcn_staging[i]) return 1;
+  }
+  for (i = 0; i < 2; i++) {
+    if (word >= TCN_CURVE_BANK(i) && word < TCN_CURVE_WORD(i, TCN_CURVE_WORDS)) return 1;
   }
   /* the reserved word of each frame block is mapped and reads zero */
   return word >= TCN_FRAME_BASE(0) && word < TCN_FRAME_BASE(8);

@@ -15,6 +15,7 @@ module tcn_tb_apb_host
 );
 
   longint unsigned transfers;
+  int unsigned wait_states;
 
   // setup phase, then access phase until pready
   task automatic transfer(input bit write, input logic [APB_ADDR_W-1:0] address,
@@ -48,6 +49,7 @@ module tcn_tb_apb_host
     end
     read_data = s_apb_prdata_i;
     error = s_apb_pslverr_i;
+    wait_states = waited;
     transfers++;
 
     s_apb_psel_o <= 1'b0;

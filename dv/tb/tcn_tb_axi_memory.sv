@@ -43,6 +43,7 @@ module tcn_tb_axi_memory
 
   typedef struct {
     logic [AXI_ID_W-1:0] id;
+    longint unsigned address;
     line_t first_line;
     int unsigned beats;
     int unsigned sent;
@@ -52,6 +53,7 @@ module tcn_tb_axi_memory
 
   typedef struct {
     logic [AXI_ID_W-1:0] id;
+    longint unsigned address;
     line_t first_line;
     int unsigned beats;
     int unsigned taken;
@@ -66,11 +68,25 @@ module tcn_tb_axi_memory
 
   typedef struct {
     logic [AXI_ID_W-1:0] id;
+    longint unsigned address;
     logic [1:0] resp;
     longint unsigned due;
   } write_response_t;
 
+  // traffic seen by the first error response since the capture was rearmed
+  typedef struct {
+    bit valid;
+    bit on_b;
+    logic [1:0] resp;
+    longint unsigned address;
+    longint unsigned cycle;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned owed_beats;
+  } error_event_t;
+
   // settings
+  bit pair_errors;
   int unsigned read_latency = 1;
   int unsigned write_latency = 1;
   bit reorder;
@@ -79,6 +95,7 @@ module tcn_tb_axi_memory
   int unsigned w_ready_pct = 100;
   error_rule_t error_rules[$];
   stray_rule_t stray_rules[$];
+  range_t unchecked[$];
 
   // storage
   logic [AXI_DATA_W-1:0] line_data[line_t];
@@ -87,6 +104,7 @@ module tcn_tb_axi_memory
   // traffic in flight
   read_burst_t reads[$];
   int read_presented;
+  int response_presented;
   write_burst_t writes[$];
   write_beat_t beats[$];
   write_response_t responses[$];
@@ -108,6 +126,13 @@ module tcn_tb_axi_memory
   logic [AXI_ID_W-1:0] previous_rid;
   bit previous_rlast;
 
+  // error and drain bookkeeping
+  int unsigned error_responses;
+  bit pair_sending;
+  bit pair_sent;
+  error_event_t first_error;
+  longint unsigned last_traffic_cycle;
+
   function automatic void configure(case_config settings);
     read_latency = settings.read_latency;
     write_latency = settings.write_latency;
@@ -117,6 +142,60 @@ module tcn_tb_axi_memory
     w_ready_pct = settings.w_ready_pct;
     error_rules = settings.errors;
     stray_rules = settings.strays;
+    unchecked = settings.unchecked;
+    pair_errors = settings.pair_errors;
+  endfunction
+
+  // With paired errors the first error read burst and the first error write response wait for
+  // each other and go out in the same cycle.
+  function automatic bit error_response_due();
+    foreach (responses[i]) if (responses[i].due <= cycle_i && responses[i].resp[1]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit held_for_pair(read_burst_t burst);
+    return pair_errors && !pair_sent && burst.resp[1] && burst.sent == 0 && !error_response_due();
+  endfunction
+
+  function automatic void add_stray(bit on_b, logic [AXI_ID_W-1:0] id);
+    stray_rules.push_back('{on_b: on_b, id: id, cycle: 0, sent: 1'b0});
+  endfunction
+
+  function automatic void rearm_error_capture();
+    first_error.valid = 1'b0;
+  endfunction
+
+  function automatic int unsigned owed_write_beats();
+    int unsigned owed = 0;
+    foreach (writes[i]) owed += writes[i].beats - writes[i].taken;
+    return owed;
+  endfunction
+
+  function automatic int unsigned outstanding();
+    return reads.size() + writes.size() + responses.size() + beats.size();
+  endfunction
+
+  function automatic bit is_unchecked(longint unsigned address);
+    foreach (unchecked[i]) begin
+      if (address >= unchecked[i].base && address - unchecked[i].base < unchecked[i].bytes)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void note_error(bit on_b, logic [1:0] resp, longint unsigned address);
+    error_responses++;
+    if (first_error.valid) return;
+    first_error = '{
+        valid: 1'b1,
+        on_b: on_b,
+        resp: resp,
+        address: address,
+        cycle: cycle_i,
+        reads: reads.size(),
+        writes: writes.size() + responses.size(),
+        owed_beats: owed_write_beats()
+    };
   endfunction
 
   // a response sent at this edge is seen one cycle later
@@ -129,10 +208,19 @@ module tcn_tb_axi_memory
     return $urandom_range(99) < percent;
   endfunction
 
-  function automatic logic [1:0] injected_resp(bit on_b, longint unsigned burst);
+  // An address rule answers the first burst of its channel that covers the address.
+  function automatic logic [1:0] injected_resp(bit on_b, longint unsigned burst,
+                                               longint unsigned address, int unsigned length);
     foreach (error_rules[i]) begin
-      if (error_rules[i].on_b == on_b && longint'(error_rules[i].burst) == burst)
+      if (error_rules[i].on_b != on_b) continue;
+      if (!error_rules[i].by_address && longint'(error_rules[i].burst) == burst)
         return error_rules[i].resp;
+      if (error_rules[i].by_address && !error_rules[i].used &&
+          error_rules[i].address >= address &&
+          error_rules[i].address - address < longint'(length) * BEAT_BYTES) begin
+        error_rules[i].used = 1'b1;
+        return error_rules[i].resp;
+      end
     end
     return AXI_RESP_OKAY;
   endfunction
@@ -310,6 +398,7 @@ module tcn_tb_axi_memory
       for (int i = 0; i < AXI_STRB_W; i++) begin
         if (!stray_bytes[i]) continue;
         byte_address = (longint'(written_line) << LineShift) + longint'(i);
+        if (is_unchecked(byte_address)) continue;
         if (mismatches < MaxReportedMismatches) begin
           $display("tb: mismatch at %010h: not expected, written %02h", byte_address, peek(
                    byte_address));
@@ -359,8 +448,10 @@ module tcn_tb_axi_memory
     end
 
     if (reorder) begin
-      foreach (reads[i]) if (reads[i].due <= cycle_i) candidates.push_back(i);
-    end else if (reads.size() > 0 && reads[0].due <= cycle_i) begin
+      foreach (reads[i]) begin
+        if (reads[i].due <= cycle_i && !held_for_pair(reads[i])) candidates.push_back(i);
+      end
+    end else if (reads.size() > 0 && reads[0].due <= cycle_i && !held_for_pair(reads[0])) begin
       candidates.push_back(0);
     end
 
@@ -376,6 +467,7 @@ module tcn_tb_axi_memory
     choice = candidates[$urandom_range(candidates.size()-1)];
     burst = reads[choice];
     read_presented = choice;
+    if (pair_errors && !pair_sent && burst.resp[1] && burst.sent == 0) pair_sending = 1'b1;
     m_axi_rid_o <= burst.id;
     m_axi_rdata_o <= read_line(burst.first_line + line_t'(burst.sent));
     m_axi_rresp_o <= burst.resp;
@@ -387,6 +479,7 @@ module tcn_tb_axi_memory
   // write side
   task automatic present_response();
     int stray;
+    int choice;
     stray = stray_ready(1'b1);
     if (stray >= 0) begin
       m_axi_bid_o <= stray_rules[stray].id;
@@ -396,9 +489,20 @@ module tcn_tb_axi_memory
       stray_presented_b = stray;
       return;
     end
-    if (responses.size() > 0 && responses[0].due <= cycle_i) begin
-      m_axi_bid_o <= responses[0].id;
-      m_axi_bresp_o <= responses[0].resp;
+    // B responses go out in order, except that a held error lets later ones pass
+    choice = -1;
+    foreach (responses[i]) begin
+      if (responses[i].due > cycle_i) continue;
+      if (pair_errors && !pair_sent && (pair_sending != responses[i].resp[1])) continue;
+      choice = i;
+      break;
+    end
+    if (choice >= 0) begin
+      if (pair_sending) pair_sent = 1'b1;
+      pair_sending = 1'b0;
+      response_presented = choice;
+      m_axi_bid_o <= responses[choice].id;
+      m_axi_bresp_o <= responses[choice].resp;
       m_axi_bvalid_o <= 1'b1;
     end else begin
       m_axi_bid_o <= AXI_ID_W'($urandom);
@@ -419,7 +523,7 @@ module tcn_tb_axi_memory
       end
       writes[0].taken++;
       if (writes[0].taken == writes[0].beats) begin
-        responses.push_back('{id: writes[0].id, resp: writes[0].resp,
+        responses.push_back('{id: writes[0].id, address: writes[0].address, resp: writes[0].resp,
                             due: due_after(write_latency)});
         void'(writes.pop_front());
       end
@@ -441,6 +545,8 @@ module tcn_tb_axi_memory
       responses.delete();
       write_busy = '0;
       strays_since_reset = 0;
+      error_responses = 0;
+      first_error.valid = 1'b0;
       m_axi_arready_o <= 1'b0;
       m_axi_rvalid_o <= 1'b0;
       m_axi_rlast_o <= 1'b0;
@@ -463,8 +569,13 @@ module tcn_tb_axi_memory
           strays_total++;
         end else begin
           if (!previous_rlast && m_axi_rid_o != previous_rid) read_interleaves++;
-          previous_rid   = m_axi_rid_o;
+          previous_rid = m_axi_rid_o;
           previous_rlast = m_axi_rlast_o;
+          last_traffic_cycle = cycle_i;
+          // a failing read burst counts once, on its first beat
+          if (m_axi_rresp_o[1] && reads[read_presented].sent == 0) begin
+            note_error(1'b0, m_axi_rresp_o, reads[read_presented].address);
+          end
           reads[read_presented].sent++;
           rd_bytes += longint'(BEAT_BYTES);
           if (reads[read_presented].sent == reads[read_presented].beats) begin
@@ -475,9 +586,21 @@ module tcn_tb_axi_memory
 
       // read address
       if (m_axi_arvalid_i && m_axi_arready_o) begin
-        reads.push_back('{id: m_axi_arid_i, first_line: line_t'(m_axi_araddr_i >> LineShift),
+        reads.push_back('{id: m_axi_arid_i, address: longint'(m_axi_araddr_i),
+                        first_line: line_t'(m_axi_araddr_i >> LineShift),
                         beats: int'(m_axi_arlen_i) + 1, sent: 0, due: due_after(read_latency),
-                        resp: injected_resp(1'b0, read_bursts_seen)});
+                        resp:
+                        injected_resp
+                        (
+                            1'b0,
+                            read_bursts_seen,
+                            longint'(
+                            m_axi_araddr_i
+                            ),
+                            int'(
+                            m_axi_arlen_i) + 1
+                        )
+                        });
         read_bursts_seen++;
         rd_bursts++;
       end
@@ -491,16 +614,32 @@ module tcn_tb_axi_memory
           strays_since_reset++;
           strays_total++;
         end else begin
+          last_traffic_cycle = cycle_i;
+          if (m_axi_bresp_o[1]) begin
+            note_error(1'b1, m_axi_bresp_o, responses[response_presented].address);
+          end
           write_busy[m_axi_bid_o] = 1'b0;
-          void'(responses.pop_front());
+          responses.delete(response_presented);
         end
       end
 
       // write address and data
       if (m_axi_awvalid_i && m_axi_awready_o) begin
-        writes.push_back('{id: m_axi_awid_i, first_line: line_t'(m_axi_awaddr_i >> LineShift),
+        writes.push_back('{id: m_axi_awid_i, address: longint'(m_axi_awaddr_i),
+                         first_line: line_t'(m_axi_awaddr_i >> LineShift),
                          beats: int'(m_axi_awlen_i) + 1, taken: 0,
-                         resp: injected_resp(1'b1, write_bursts_seen)});
+                         resp:
+                         injected_resp
+                         (
+                             1'b1,
+                             write_bursts_seen,
+                             longint'(
+                             m_axi_awaddr_i
+                             ),
+                             int'(
+                             m_axi_awlen_i) + 1
+                         )
+                         });
         write_busy[m_axi_awid_i] = 1'b1;
         write_bursts_seen++;
         wr_bursts++;
@@ -508,6 +647,7 @@ module tcn_tb_axi_memory
       if (m_axi_wvalid_i && m_axi_wready_o) begin
         beats.push_back('{data: m_axi_wdata_i, strobe: m_axi_wstrb_i, last: m_axi_wlast_i});
         wr_bytes += longint'(BEAT_BYTES);
+        last_traffic_cycle = cycle_i;
       end
       match_beats();
 

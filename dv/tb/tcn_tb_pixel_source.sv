@@ -2,6 +2,7 @@ module tcn_tb_pixel_source
   import tcn_tb_pkg::*;
 (
     input  logic        clk_i,
+    input  logic        rst_ni,
     output logic        s_axis_tvalid_o,
     input  logic        s_axis_tready_i,
     output logic [31:0] s_axis_tdata_o,
@@ -18,6 +19,7 @@ module tcn_tb_pixel_source
   } stream_item_t;
 
   stream_item_t items[$];
+  stream_item_t current;
   bit presenting;
   int unsigned gap_left;
   longint unsigned beats_sent;
@@ -78,15 +80,23 @@ module tcn_tb_pixel_source
   // verilator lint_off BLKSEQ
 
   // Idle cycles carry random data and sideband, so that a beat taken without tvalid is caught by
-  // the memory check.
+  // the memory check. In reset the beat on the port is taken back and offered again afterwards,
+  // so the first beat can go out at the first edge after reset.
   always @(posedge clk_i) begin
     stream_item_t item;
-    if (s_axis_tvalid_o && s_axis_tready_i) begin
+    if (!rst_ni) begin
+      if (presenting) items.push_front(current);
+      presenting = 1'b0;
+      s_axis_tvalid_o <= 1'b0;
+      s_axis_tdata_o  <= $urandom;
+      s_axis_tuser_o  <= 4'($urandom);
+      s_axis_tlast_o  <= 1'($urandom);
+    end else if (s_axis_tvalid_o && s_axis_tready_i) begin
       presenting = 1'b0;
       beats_sent++;
     end
 
-    if (!presenting) begin
+    if (rst_ni && !presenting) begin
       while (gap_left == 0 && items.size() != 0 && items[0].gap) begin
         item = items.pop_front();
         gap_left = item.cycles;
@@ -99,6 +109,7 @@ module tcn_tb_pixel_source
         s_axis_tlast_o  <= 1'($urandom);
       end else if (items.size() != 0) begin
         item = items.pop_front();
+        current = item;
         presenting = 1'b1;
         s_axis_tvalid_o <= 1'b1;
         s_axis_tdata_o  <= item.data;

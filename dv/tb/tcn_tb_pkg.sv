@@ -6,7 +6,10 @@ package tcn_tb_pkg;
 
   typedef struct {
     bit on_b;
+    bit by_address;
     int unsigned burst;
+    longint unsigned address;
+    bit used;
     logic [1:0] resp;
   } error_rule_t;
 
@@ -16,6 +19,21 @@ package tcn_tb_pkg;
     longint unsigned cycle;
     bit sent;
   } stray_rule_t;
+
+  // a job's buffer, so that a captured error can be traced to its client and job
+  typedef struct {
+    longint unsigned base;
+    longint unsigned bytes;
+    int unsigned job_id;
+    int unsigned tag;
+    int read_client;
+    int write_client;
+  } region_rule_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned bytes;
+  } range_t;
 
   typedef struct {
     int unsigned job;
@@ -63,8 +81,11 @@ package tcn_tb_pkg;
     int unsigned aw_ready_pct = 100;
     int unsigned w_ready_pct = 100;
     longint unsigned max_cycles = 64'd1_000_000;
+    bit pair_errors = 1'b0;
     error_rule_t errors[$];
     stray_rule_t strays[$];
+    region_rule_t regions[$];
+    range_t unchecked[$];
     dump_rule_t dumps[$];
     string problems[$];
 
@@ -102,10 +123,63 @@ package tcn_tb_pkg;
               problems.push_back($sformatf("%s:%0d: bad error line '%s'", path, line_number, line));
               continue;
             end
-            rule.on_b  = channel == "B";
+            rule.on_b = channel == "B";
+            rule.by_address = 1'b0;
             rule.burst = int'(first);
-            rule.resp  = second[1:0];
+            rule.address = 0;
+            rule.used = 1'b0;
+            rule.resp = second[1:0];
             errors.push_back(rule);
+          end
+
+          "error_at": begin
+            error_rule_t rule;
+            fields = $sscanf(line, "%s %s %d %d", key, channel, first, second);
+            if (fields != 4 || !(channel inside {"R", "B"}) || !(second inside {2, 3})) begin
+              problems.push_back($sformatf("%s:%0d: bad error_at line '%s'", path, line_number, line
+                                 ));
+              continue;
+            end
+            rule.on_b = channel == "B";
+            rule.by_address = 1'b1;
+            rule.burst = 0;
+            rule.address = first;
+            rule.used = 1'b0;
+            rule.resp = second[1:0];
+            errors.push_back(rule);
+          end
+
+          "region": begin
+            region_rule_t rule;
+            longint unsigned fifth;
+            longint unsigned sixth;
+            fields = $sscanf(line, "%s %d %d %d %d %d %d", key, first, second, third, fourth, fifth,
+                             sixth);
+            if (fields != 7) begin
+              problems.push_back($sformatf("%s:%0d: bad region line '%s'", path, line_number, line
+                                 ));
+              continue;
+            end
+            rule.base = first;
+            rule.bytes = second;
+            rule.job_id = int'(third);
+            rule.tag = int'(fourth);
+            rule.read_client = int'(fifth);
+            rule.write_client = int'(sixth);
+            regions.push_back(rule);
+          end
+
+          "unchecked": begin
+            range_t rule;
+            fields = $sscanf(line, "%s %d %d", key, first, second);
+            if (fields != 3) begin
+              problems.push_back($sformatf(
+                                 "%s:%0d: bad unchecked line '%s'", path, line_number, line));
+              continue;
+            end
+            rule.base  = first;
+            rule.bytes = second;
+            unchecked.push_back(rule);
           end
 
           "stray": begin
@@ -154,6 +228,7 @@ package tcn_tb_pkg;
               "aw_ready_pct": aw_ready_pct = int'(value);
               "w_ready_pct": w_ready_pct = int'(value);
               "max_cycles": max_cycles = value;
+              "pair_errors": pair_errors = value != 0;
               default:
               problems.push_back($sformatf("%s:%0d: unknown key '%s'", path, line_number, key));
             endcase
