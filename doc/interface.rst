@@ -162,10 +162,19 @@ pixels, even column first. A line therefore has ``width / 2`` beats, and
 beat of a frame, and ``s_axis_tuser_i[3:1]`` on that beat carries the
 frame's exposure index (zero where the source has none).
 
-The block holds ``s_axis_tready_o`` high except while it pads a short line or
-frame (see `Stream faults`_) or while its write buffer is full because the
-write master is backpressured. With no job, or while halted, ready stays high
-and the data is discarded.
+The block holds ``s_axis_tready_o`` high except in these cases:
+
+* while it pads a short line or frame (see `Stream faults`_);
+* while its write buffer is full because the write master is backpressured;
+* for up to three cycles after the last beat of a job, while the next job is
+  started;
+* at the start of a job whose lines are narrower than those of the previous
+  job, until the previous job's last two rows have been corrected, which
+  takes at most the time of two of its lines at two pixels per cycle.
+
+Jobs of equal width, as in a video stream, therefore never see the last
+case. With no job, or while halted, ready stays high and the data is
+discarded.
 
 APB
 ~~~
@@ -267,7 +276,7 @@ Control and status
    * - 0x02C
      - ``AXI_ERRORS``
      - RO
-     - count of SLVERR and DECERR responses, wraps
+     - count of bursts answered with SLVERR or DECERR (a read burst counts once, however many of its beats fail), wraps
    * - 0x030
      - ``ERR_INFO``
      - RO
@@ -436,6 +445,36 @@ A channel is a position in the 2x2 Bayer quad, ``c = 2 * (y mod 2) + (x mod
 at position 0: 0 RGGB, 1 GRBG, 2 GBRG, 3 BGGR. Green therefore sits where
 ``x + y`` is odd for ``BAYER`` 0 and 3, and where it is even for 1 and 2.
 
+Output curve banks
+~~~~~~~~~~~~~~~~~~
+
+Two banks hold the 257 points ``P[0]`` to ``P[256]`` of the output curve.
+Both are read-write with a reset value of zero. A halt does not change them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x800 + 4 j (j = 0 to 128)
+     - ``CURVE0[j]``
+     - 13:0 point ``2 j``; 29:16 point ``2 j + 1``
+   * - 0xC00 + 4 j (j = 0 to 128)
+     - ``CURVE1[j]``
+     - the same for bank 1
+
+Word 128 holds only point 256. Its bits 29:16 read zero and ignore writes.
+Addresses from 0xA04 to 0xBFF and from 0xE04 to 0xFFF answer PSLVERR.
+
+A write to bank ``b`` is refused with PSLVERR and changes nothing while a job
+that has been pushed and has not completed has ``CURVE`` set and
+``CURVE_BANK`` equal to ``b``. Reads always succeed. A push does not check
+the contents of the bank, so the bank that a job uses keeps its contents
+from the job's push to its completion. Software can load one bank while the
+other is in use.
+
 Jobs
 ----
 
@@ -476,13 +515,13 @@ are checked.
      - a gain is zero, or a burst job has a gain other than 1.0 (256)
    * - 7
      - ``ALIGNMENT``
-     - a base is not a multiple of 256, ``FRAME_PITCH`` is not a multiple of 256, or ``OUT_STRIDE`` is not a multiple of 64 or is below 4 times ``WIDTH``
+     - a base is not a multiple of 256, ``FRAME_PITCH`` is not a multiple of 256, or ``OUT_STRIDE`` is not a multiple of 64 or is below 4 times ``WIDTH`` (2 times with ``CURVE`` set)
    * - 8
      - ``PITCH``
      - ``FRAME_PITCH`` is below the frame region size
    * - 9
      - ``FEATURE``
-     - ``ALIGN``, ``DENOISE`` or ``CURVE`` is set; this release does not implement them
+     - ``DENOISE`` is set; this release does not implement it
    * - 10
      - ``PEDESTAL``
      - ``PEDESTAL`` is above a black level
@@ -598,8 +637,8 @@ shadows stays unbiased. It is removed again in the merge as a signed value.
 Gray pyramid
 ~~~~~~~~~~~~
 
-With ``PYRAMID`` set the ingest writes three gray levels per frame, in the
-same pass. Writing the pyramid without ``ALIGN`` is allowed, and software may
+With ``PYRAMID`` or ``ALIGN`` set the ingest writes three gray levels per
+frame, in the same pass. Writing the pyramid without ``ALIGN`` is allowed, and software may
 use the levels as thumbnails. With ``G = gain(f)`` and values as unsigned
 16-bit integers:
 
@@ -642,8 +681,8 @@ multiple of 64. Frame ``f``'s region starts at ``IN_BASE + f * FRAME_PITCH``.
      - ``W3 = ceil(W / 32)``, ``H3 = ceil(H / 32)``
      - ``O3 = O2 + S2 * H2``
 
-The region size is ``O3 + S3 * H3`` with ``PYRAMID`` set and ``RS * H``
-otherwise.
+The region size is ``O3 + S3 * H3`` with ``PYRAMID`` or ``ALIGN`` set and
+``RS * H`` otherwise.
 
 Raw rows are packed: the pixel pair at columns ``2m`` and ``2m + 1`` is the
 24-bit little-endian word ``s(2m) | s(2m + 1) << 12`` at byte ``3m`` of the
@@ -651,7 +690,9 @@ row. Pyramid pixels are 16-bit little-endian words. The bytes between a row's
 end and the next row are never written.
 
 Output pixels are 32-bit little-endian words at ``OUT_BASE + y * OUT_STRIDE +
-4 x``, with the value in bits 19:0 and zero above. Statistics are one 32-byte
+4 x``, with the value in bits 19:0 and zero above. With ``CURVE`` set they are
+16-bit little-endian words at ``OUT_BASE + y * OUT_STRIDE + 2 x``, with the
+curve output in bits 13:0 and zero above. Statistics are one 32-byte
 record per tile at ``STATS_BASE + 32 * t``, where ``t`` is the tile's raster
 index.
 
@@ -672,7 +713,9 @@ narrower, down to 2 pixels. Each tile is merged from every frame's 36 x 36
 window, which is the tile with a 2-pixel halo. Halo pixels outside the frame
 take the value of the nearest pixel of the same color: a column ``x < 0``
 reads ``x mod 2``, and ``x >= W`` reads ``W - 2 + (x mod 2)``, and likewise
-for rows. In this release every window is taken at displacement zero.
+for rows. With ``ALIGN`` clear every window is taken at displacement zero.
+With ``ALIGN`` set an alternate's window is displaced by the tile's vector for
+that frame (see `Alignment`_) and the reference window stays at zero.
 
 Scaled values
 ~~~~~~~~~~~~~
@@ -748,6 +791,20 @@ most 2048. The output is
 A 12-bit input at gain 1.0 with every other frame rejected therefore returns
 ``16 * (s - PEDESTAL)``, clamped at zero.
 
+Output curve
+~~~~~~~~~~~~
+
+With ``CURVE`` set, each merged value ``u`` (20 bits) is mapped to 14 bits by
+linear interpolation between the points of bank ``CURVE_BANK``:
+
+* ``seg = u >> 12`` (0 to 255) and ``frac = u & 4095``;
+* ``D = P[seg + 1] - P[seg]``, a signed value;
+* ``y = clamp(P[seg] + ((D * frac + 2048) >> 12), 0, 16383)``, where ``>>``
+  is an arithmetic (floor) shift.
+
+The curve may be non-monotonic. Statistics are not affected by it. A job
+without the curve never loads the registers of the curve pipeline.
+
 Statistics record
 ~~~~~~~~~~~~~~~~~
 
@@ -781,35 +838,94 @@ granularity ingress goes first, then output, then statistics.
 Alignment
 ---------
 
-``ALIGN`` is refused in this release (code 9) and every window is taken at
-displacement zero. The rules below define the motion estimator that will
-implement it, so that the pyramid, the fetcher and the statistics already
-follow them.
+With ``ALIGN`` set, each alternate frame ``f`` gets one vector per tile,
+found coarse to fine on the gray pyramid of the reference frame (``ref``) and
+of ``f`` (``alt``). Vectors at a level are in that level's pixels, with ``(u,
+v)`` meaning (column, row). The tile's vector ``(dx, dy)`` is its final G1
+vector in half raw pixels, so the raw displacement is ``(2 dx, 2 dy)``, even
+and within +/-128. Alternate ``f``'s window of tile ``(k, j)`` (tile row
+``k``, tile column ``j``) starts at raw column ``32 j - 2 + 2 dx`` and raw row
+``32 k - 2 + 2 dy``. The vectors also appear in the statistics record.
 
-Each alternate gets one even raw vector per tile, found coarse to fine on the
-gray pyramid. The G3 block of 8 x 8 G3 pixels covers 8 x 8 tiles and is
-searched over +/-4 around zero. The G2 block of 8 x 8 G2 pixels covers 2 x 2
-tiles and is searched over +/-2 around four times its G3 vector. The tile's
-16 x 16 G1 block is searched over +/-2 around four times its G2 vector. The
-raw vector is twice the G1 vector and is limited to +/-128. Pixels outside a
-level take the value of the nearest edge pixel.
+Blocks
+~~~~~~
 
-A pixel pair counts only when neither pixel is at ``CEILING``. For each
-candidate the sum of absolute differences ``SAD`` and the count ``n`` of
-counted pixels are formed. A candidate with ``n`` below a quarter of the
-block is rejected. Candidate ``a`` beats candidate ``b`` when ``SAD_a * n_b <
-SAD_b * n_a``, so candidates are compared by mean difference and a candidate
-that overlaps a highlight gains nothing from the pixels it loses. Candidates
-are visited in rings of growing Chebyshev distance around the prediction,
-each ring in raster order, and a tie goes to the candidate visited first.
-When every candidate of a block is rejected, the block takes the final vector
-of its left neighbour, of the tile above at the start of a row, and zero at
-the first tile.
+Every search works on one block of a level of size ``WL x HL``. Only the
+block's pixels that lie inside the level are used, and ``P`` is their number.
 
-At G1 the left neighbour's final vector is kept, when it lies in the search
-window, unless the best candidate's mean difference is lower by more than a
-noise margin given in the descriptor. Flat noisy tiles therefore share one
-vector and the fetcher's row reuse holds.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 20 40
+
+   * - Level
+     - Block of tile ``(k, j)``
+     - Radius ``R``
+     - Prediction ``p``
+   * - G3
+     - rows ``8a .. 8a + 7``, columns ``8b .. 8b + 7``, with ``a = k >> 3``, ``b = j >> 3``
+     - 4
+     - ``(0, 0)``
+   * - G2
+     - rows ``8a .. 8a + 7``, columns ``8b .. 8b + 7``, with ``a = k >> 1``, ``b = j >> 1``
+     - 2
+     - four times the vector of the tile's G3 block
+   * - G1
+     - rows ``16 k .. 16 k + 15``, columns ``16 j .. 16 j + 15``
+     - 2
+     - four times the vector of the tile's G2 block
+
+Cost of a candidate
+~~~~~~~~~~~~~~~~~~~
+
+For candidate ``(u, v)`` and every block pixel ``(r, c)``, ``x = ref[r][c]``
+and ``y = alt[clampL(r + v, c + u)]``, where ``clampL`` clamps the row into
+``0 .. HL - 1`` and the column into ``0 .. WL - 1``. The pixel counts when
+``x < CEILING`` and ``y < CEILING``. ``SAD`` is the sum of ``|x - y|`` over
+the counted pixels and ``n`` is their number. The candidate is rejected when
+``4 n < P``.
+
+Search order and the best candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The candidates are ``p + (u, v)`` with ``|u|`` and ``|v|`` at most ``R``.
+They are visited in rings ``d = 0 .. R``, where ring ``d`` holds the offsets
+with ``max(|u|, |v|) = d``, and each ring in raster order (``v`` ascending,
+then ``u`` ascending). At G1 a candidate with a component of magnitude above
+64 is not visited. Candidate ``a`` beats candidate ``b`` when ``SAD_a * n_b <
+SAD_b * n_a``, which compares mean differences without a division. The
+block's best candidate is the first one visited that is not rejected, and it
+is replaced only by a later candidate that beats it.
+
+When no candidate is accepted, because all were rejected or none was
+visited, the block takes the vector of the block to its left at the same
+level for the same frame. The first block of a row takes the vector of the
+first block of the row above, and the first block of the frame takes
+``(0, 0)``.
+
+Hysteresis at G1
+~~~~~~~~~~~~~~~~
+
+Let ``Lv`` be the final G1 vector of the tile to the left for the same frame.
+The first tile of a row has none. When ``Lv`` exists, lies in the search
+window (each component within 2 of ``p`` and within +/-64) and is not
+rejected, the tile's vector is ``Lv`` unless the best candidate ``B``
+satisfies
+
+``SAD_B * n_L + MARGIN * n_B * n_L < SAD_L * n_B``
+
+in which case it is ``B``. ``MARGIN`` is ``DESC_ALIGN.MARGIN``. Flat noisy
+tiles therefore share one vector, and the fetcher's reuse of window rows
+holds. Otherwise the tile's vector is ``B``, or the fallback above when no
+candidate was accepted.
+
+Throughput
+~~~~~~~~~~
+
+The estimator reads each block's reference and alternate windows once and
+evaluates one 16-pixel row of one candidate per cycle. A G1 search costs 25
+candidates of 16 rows, a G2 search 25 of 8 rows once per 2 x 2 tiles and a G3
+search 81 of 8 rows once per 8 x 8 tiles. Two vector sets are buffered ahead
+of the fetcher.
 
 Errors, halt and abort
 ----------------------
@@ -863,5 +979,7 @@ Where requests meet
      - ignored
    * - A staging register written while jobs run
      - only the staging copy changes; queued and running jobs keep theirs
+   * - A write to a curve bank used by a queued or running job
+     - refused with PSLVERR; the bank is unchanged
    * - Reads of different clients
      - the order of their AR requests is free; each client's data returns in its own request order

@@ -37,6 +37,10 @@ RTL.
      - The model's normalization against exact fractions, the three
        invariants, and the vectorized merge and pyramid against per-pixel
        loops.
+   * - ``dv/model/tcn_align.py``
+     - Run directly, the vectorized estimator against a per-candidate loop on
+       four sizes with highlights and margins, and the displaced windows
+       against direct indexing.
 
 Top-level cases
 ---------------
@@ -84,13 +88,92 @@ every byte written with the model's memory image.
    * - ``refusals``
      - Every refusal code, a full queue, and a push while halted.
    * - ``feature_refused``
-     - Alignment, denoiser and curve refused.
+     - Alignment and denoiser refused, also together with the curve.
+   * - ``curve_output``
+     - A non-monotonic random curve with steep ends and an identity-like
+       curve, 2-pixel last tiles with partly strobed 16-bit rows, junk in
+       the unlisted bank bits, and a job without the curve after them.
+   * - ``curve_banks``
+     - Two queued jobs on different banks: the idle bank rewritten between
+       the pushes, writes to a busy bank and beyond 129 words refused with
+       PSLVERR and read back unchanged, and a freed bank reloaded for a
+       third job.
+   * - ``curve_stride``
+     - ``OUT_STRIDE`` with and without the curve, and a job at exactly twice
+       ``WIDTH``.
    * - ``float_bound``
      - A noisy bracket against the float model.
    * - ``psnr``
      - A static eight-frame burst gains at least 8.5 dB over its reference.
    * - ``throughput``
      - A four-frame 1024 x 768 job: merge rate, AXI bytes and float bound.
+   * - ``align_global``
+     - Global shifts of 4, 12, 16, 20 and 124 raw pixels, horizontal,
+       vertical and diagonal, with the reference not first in one job.
+   * - ``align_regions``
+     - A region moving against a static background, and against a
+       background that moves too.
+   * - ``align_edges``
+     - Shifts of 16 pixels that push windows past all four frame edges,
+       with 2-pixel last tiles and the Bayer phase 2.
+   * - ``align_bracket_clip``
+     - A moving bracket whose highlight is clipped in every frame but the
+       shortest, which fills it from its displaced window.
+   * - ``align_lamp``
+     - A lamp at the ceiling beside textured tiles. The candidates that
+       overlap it must not win, and the tiles beside it are named in the
+       check.
+   * - ``align_flat_margin``
+     - Noisy flat tiles with ``MARGIN`` set, and the AXI bytes.
+   * - ``align_burst8``
+     - An eight-frame aligned burst with the reference in the middle, and the
+       AXI bytes.
+   * - ``align_video``
+     - Aligned two- and three-frame video with per-frame gains, and the AXI
+       bytes.
+   * - ``align_rate``
+     - A four-frame 512 x 384 aligned job with 80-cycle latency: merge rate
+       and AXI bytes.
+
+   * - ``error_read_slverr``
+     - SLVERR on a read with sixteen reads outstanding, pushes refused during
+       the drain and after it until the cause is cleared, the captured error,
+       then a clean job.
+   * - ``error_read_decerr``
+     - The same with DECERR and reads returned out of order.
+   * - ``error_same_cycle``
+     - A read and a write error in the same cycle; the read error is the one
+       captured.
+   * - ``abort_reads``
+     - ``CTRL.ABORT`` with sixteen reads outstanding and a push during the
+       drain.
+   * - ``error_write_owed``
+     - SLVERR on an output write with W beats still owed, and an abort
+       written during the drain, which is ignored.
+   * - ``error_ingest_merging``
+     - DECERR on one job's ingest write while the previous job merges.
+   * - ``stray_responses``
+     - Four responses for IDs that are not outstanding: counted, no halt,
+       the job still bit-exact.
+   * - ``reset_mid_traffic``
+     - Reset with sixteen reads outstanding and again with W beats owed,
+       every port used in the first cycle after reset, and a job right
+       after each reset.
+
+Every case that halts checks the drain bound: the cause must be raised
+within 64 cycles of the later of the halt start and the last response or
+owed W beat, with nothing outstanding by then.
+
+The ``align`` cases compare the vectors in the model's statistics records
+with the motion of the scene, on every full tile whose truth is
+unambiguous. Such a tile has texture above the case's ``min_texture``
+(standard deviation of its 2 x 2 means, in DN), no pixel within 64 DN of
+the clip level in the reference or at the displaced position, and a
+displaced tile that lies inside the frame and inside exactly one region of
+uniform motion. The memory compare then holds the design's records to the
+model's. Scenes for these cases use the ``layered`` texture, whose coarse
+waves keep G2 and G3 textured, and a ``margin`` drawn around the frame so
+that a shift brings in new content instead of wrapping.
 
 Bound checkers
 --------------
@@ -99,28 +182,16 @@ Concurrent assertions are bound into the top and into every unit: AXI
 payload stability, one response per burst, no ID reused while outstanding,
 W beats equal to ``AWLEN + 1``, no 4 KB crossing, no response for an ID that
 is not outstanding, AXI-Stream and APB handshakes, FIFO and queue bounds,
-weights within 0 to 256, and shadow registers changing only at a stage
-start.
+weights within 0 to 256, shadow registers changing only at a stage
+start, no curve bank written while a queued job uses it, and a curve
+pipeline that stays empty in jobs without the curve.
 
 Planned
 -------
 
 These tests wait for the parts they cover:
 
-* alignment: global shifts of 4, 12, 16, 20 and 124 raw pixels and
-  per-region shifts, with vectors checked against the scene; a displaced
-  window off every frame edge; a bracket whose highlight is clipped in every
-  frame but the shortest, with motion; a block beside a lamp, where the
-  candidate overlapping the lamp must not win; noisy flat tiles, where the
-  byte count must stay within 1.12 of the ideal; aligned byte counts for
-  video and eight-frame bursts;
-* errors and reset: SLVERR and abort with sixteen reads outstanding, an
-  error during ingest while another job merges, an error on a write with W
-  beats owed, the drain bound, a stray response, reset in mid-traffic with
-  the memory model reset too, and an access on every port in the first
-  cycle after reset;
-* denoiser and curve: edges in all four phases, tile borders, a bank change
-  between queued jobs and the refused bank write, and a checker that no flop
-  of a bypassed unit toggles;
+* denoiser: edges in all four phases, tile borders, and a checker that no
+  flop of a bypassed unit toggles;
 * formal proofs of the AXI, queue, shadow and tile-order properties;
 * coverage and the power measurement.

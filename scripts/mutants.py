@@ -186,9 +186,67 @@ def run_one(row):
         return row, "build error", (result.stdout + result.stderr)[-2000:]
     result = subprocess.run(test, shell=True, capture_output=True, text=True, timeout=1800)
     log = result.stdout + result.stderr
-    if result.returncode == 0:
-        return row, "survived", log[-2000:]
-    return row, "killed", ""
+    if result.returncode != 0:
+        return row, "killed", ""
+    if row["waiver"].startswith("eqy "):
+        if prove_equivalent(row, tree):
+            return row, "proved equivalent", ""
+        return row, "survived", "eqy did not prove the mutant equivalent"
+    return row, "survived", log[-2000:]
+
+
+STUBS = """
+module tcn_sram_1p #(parameter int unsigned DEPTH = 256, parameter int unsigned WIDTH = 32,
+  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1) (input logic clk_i,
+  input logic req_i, input logic we_i, input logic [AddrW-1:0] addr_i,
+  input logic [WIDTH-1:0] wdata_i, output logic [WIDTH-1:0] rdata_o);
+endmodule
+module tcn_sram_1r1w #(parameter int unsigned DEPTH = 256, parameter int unsigned WIDTH = 32,
+  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1) (input logic clk_i,
+  input logic we_i, input logic [AddrW-1:0] waddr_i, input logic [WIDTH-1:0] wdata_i,
+  input logic re_i, input logic [AddrW-1:0] raddr_i, output logic [WIDTH-1:0] rdata_o);
+endmodule
+module tcn_clock_gate (input logic clk_i, input logic en_i, input logic test_en_i,
+  output logic clk_o);
+endmodule
+"""
+
+
+def rtl_files(tree):
+    """Design sources in file-list order, with the RAM and clock-gate wrappers left out."""
+    files = []
+
+    def walk(list_file):
+        for line in open(os.path.join(tree, list_file)):
+            line = line.strip()
+            if line.startswith("-f "):
+                walk(line[3:].strip())
+            elif line and "/lib/sim/" not in line:
+                files.append(os.path.join(tree, line))
+    walk("rtl/tcn_hdr_sim.f")
+    return files
+
+
+def prove_equivalent(row, tree):
+    """Prove with eqy that the mutated module matches the original one."""
+    module = row["waiver"].split()[1]
+    work = os.path.join(tree, "eqy")
+    os.makedirs(work, exist_ok=True)
+    stubs = os.path.join(work, "stubs.sv")
+    open(stubs, "w").write(STUBS)
+
+    def section(root):
+        sources = " ".join([stubs] + rtl_files(root))
+        return (f"read_slang {sources} --top {module} --empty-blackboxes\n"
+                f"prep -top {module}\n")
+    config = os.path.join(work, "mutant.eqy")
+    with open(config, "w") as handle:
+        handle.write("[gold]\n" + section(ROOT) + "\n[gate]\n" + section(tree)
+                     + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    result = subprocess.run(f"cd {work} && eqy -f mutant.eqy", shell=True,
+                            capture_output=True, text=True, timeout=1200,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    return "PASS" in result.stdout and result.returncode == 0
 
 
 def baseline_passes(test):
@@ -214,7 +272,8 @@ def run(args):
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, log in pool.map(run_one, active):
-            waived = outcome == "survived" and row["waiver"]
+            waived = (outcome == "survived" and row["waiver"]
+                      and not row["waiver"].startswith("eqy "))
             state = "waived" if waived else outcome
             print(f"mutant {row['id']:>2} {row['unit']:10} {row['file']}:{row['line']} {state}")
             if outcome in ("survived", "build error", "line gone") and not waived:
