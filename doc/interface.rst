@@ -623,9 +623,10 @@ nearest to it in a 5x5 window:
 * for a green pixel, (x +/- 1, y +/- 1), (x +/- 2, y) and (x, y +/- 2);
 * for a red or blue pixel, (x +/- 2, y), (x, y +/- 2) and (x +/- 2, y +/- 2).
 
-A coordinate outside the frame is reflected by two, so -1 reads 1, -2 reads
-0, ``WIDTH`` reads ``WIDTH - 2`` and ``WIDTH + 1`` reads ``WIDTH - 1``, and
-likewise for rows. Neighbors are raw values before correction. With
+A neighbour outside the frame is replaced by the one at the opposite offset
+from the pixel, row and column independently: (x - 2, y) by (x + 2, y),
+(x - 1, y - 1) by (x + 1, y - 1) when x is 0, by (x - 1, y + 1) when y is 0,
+and so on. A border pixel therefore never counts itself. Neighbors are raw values before correction. With
 ``T = THRESHOLD``, ``p' = max(N)`` when ``p > max(N) + T``, ``p' = min(N)``
 when ``p < min(N) - T``, and ``p' = p`` otherwise. With ``DEFECT`` clear,
 ``p' = p``.

@@ -208,13 +208,13 @@ module tcn_ingress_defect
   assign issue = (issue_count_q != '0) && (rows_ready >= rows_needed) &&
                  ((inflight_q + out_count) < OutCountW'(OutDepth));
 
-  // rows reflected by two at the top and bottom edges
+  // rows outside the frame are taken at the opposite offset
   always_comb begin
-    tap_offset[0] = (issue_row_q >= HEIGHT_W'(2)) ? -4'sd2 : 4'sd0;
+    tap_offset[0] = (issue_row_q >= HEIGHT_W'(2)) ? -4'sd2 : 4'sd2;
     tap_offset[1] = (issue_row_q != '0) ? -4'sd1 : 4'sd1;
     tap_offset[2] = 4'sd0;
     tap_offset[3] = (rows_left >= HEIGHT_W'(2)) ? 4'sd1 : -4'sd1;
-    tap_offset[4] = (rows_left >= HEIGHT_W'(3)) ? 4'sd2 : 4'sd0;
+    tap_offset[4] = (rows_left >= HEIGHT_W'(3)) ? 4'sd2 : -4'sd2;
     for (int t = 0; t < Taps; t++) begin
       tap_slot[t] = issue_defect ? slot_add(center_slot_q, tap_offset[t]) : center_slot_q;
     end
@@ -340,7 +340,7 @@ module tcn_ingress_defect
     end
   end
 
-  // window, columns reflected by two at the left and right edges
+  // window; the pairs beyond the frame edges are never selected below
   column_t    left_q;
   column_t    middle_q;
   column_t    right;
@@ -385,6 +385,16 @@ module tcn_ingress_defect
     end
   end
 
+  // columns outside the frame are taken at the opposite offset
+  function automatic int neighbor_column(int center_column, int offset, logic first, logic last);
+    int target;
+    target = center_column + offset;
+    if ((first && target < Center) || (last && target > Center + 1)) begin
+      return center_column - offset;
+    end
+    return target;
+  endfunction
+
   // neighbor range
   logic                                   valid_s4;
   pair_info_t                             info_s4;
@@ -410,20 +420,20 @@ module tcn_ingress_defect
       cx    = Center + e;
       green = (e == 0) ? green_even : !green_even;
       pixel_s3[e] = window_s3[Center][cx];
-      near[0] = window_s3[Center][cx-2];
-      near[1] = window_s3[Center][cx+2];
+      near[0] = window_s3[Center][neighbor_column(cx, -2, info_s3.col_first, info_s3.col_last)];
+      near[1] = window_s3[Center][neighbor_column(cx, 2, info_s3.col_first, info_s3.col_last)];
       near[2] = window_s3[0][cx];
       near[3] = window_s3[4][cx];
       if (green) begin
-        near[4] = window_s3[1][cx-1];
-        near[5] = window_s3[1][cx+1];
-        near[6] = window_s3[3][cx-1];
-        near[7] = window_s3[3][cx+1];
+        near[4] = window_s3[1][neighbor_column(cx, -1, info_s3.col_first, info_s3.col_last)];
+        near[5] = window_s3[1][neighbor_column(cx, 1, info_s3.col_first, info_s3.col_last)];
+        near[6] = window_s3[3][neighbor_column(cx, -1, info_s3.col_first, info_s3.col_last)];
+        near[7] = window_s3[3][neighbor_column(cx, 1, info_s3.col_first, info_s3.col_last)];
       end else begin
-        near[4] = window_s3[0][cx-2];
-        near[5] = window_s3[0][cx+2];
-        near[6] = window_s3[4][cx-2];
-        near[7] = window_s3[4][cx+2];
+        near[4] = window_s3[0][neighbor_column(cx, -2, info_s3.col_first, info_s3.col_last)];
+        near[5] = window_s3[0][neighbor_column(cx, 2, info_s3.col_first, info_s3.col_last)];
+        near[6] = window_s3[4][neighbor_column(cx, -2, info_s3.col_first, info_s3.col_last)];
+        near[7] = window_s3[4][neighbor_column(cx, 2, info_s3.col_first, info_s3.col_last)];
       end
       for (int k = 0; k < 4; k++) begin
         high_pairs[k] = max2(near[2*k], near[2*k+1]);
