@@ -100,7 +100,11 @@ module tcn_me_search_checker (
     input logic sad_valid_i,
     input logic compare_done_i,
     input logic search_valid_i,
-    input logic search_ready_i
+    input logic search_ready_i,
+    input logic write_i,
+    input logic write_ref_i,
+    input logic write_bank_i,
+    input logic search_bank_i
 );
 
   // a candidate is decided before the next one arrives
@@ -117,6 +121,15 @@ module tcn_me_search_checker (
   search_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       search_valid_i && !search_ready_i |=> search_valid_i);
+
+  // window loads overlap a search only in the other bank
+  ref_not_during_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      write_i && write_ref_i |-> search_ready_i);
+
+  alt_other_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      write_i && !write_ref_i && !search_ready_i |-> write_bank_i != search_bank_i);
 
 endmodule
 
@@ -148,5 +161,9 @@ bind tcn_me_search tcn_me_search_checker u_checker (
     .sad_valid_i    (sad_valid),
     .compare_done_i (compare_done),
     .search_valid_i (search_valid_i),
-    .search_ready_i (search_ready_o)
+    .search_ready_i (search_ready_o),
+    .write_i        (write_i),
+    .write_ref_i    (write_ref_i),
+    .write_bank_i   (write_bank_i),
+    .search_bank_i  (search_q.bank)
 );

@@ -34,10 +34,15 @@ package tcn_me_pkg;
     logic [WIDTH_W-1:0] level_width;
     logic [HEIGHT_W-1:0] level_height;
     logic to_ref;
+    logic bank;
+    logic [FRAME_W-1:0] frame;
+    logic keep;
+    logic reuse;
   } tcn_me_load_t;
 
   // one block search
   typedef struct packed {
+    logic bank;
     logic wide;
     logic limit;
     logic [2:0] radius;

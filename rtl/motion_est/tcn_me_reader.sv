@@ -20,6 +20,7 @@ module tcn_me_reader
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                     write_o,
     output logic                     write_ref_o,
+    output logic                     write_bank_o,
     output logic         [ROW_W-1:0] write_row_o,
     output tcn_me_row_t              write_data_o,
     output logic                     done_o,
@@ -30,6 +31,8 @@ module tcn_me_reader
   localparam int unsigned RowPx = ROW_BEATS_MAX * BEAT_PX;
   localparam int unsigned IndexW = $clog2(RowPx);
   localparam int unsigned FlightW = 8;
+  localparam int unsigned KeptBeats = 2;
+  localparam int unsigned KeptW = KeptBeats * AXI_DATA_W;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -48,6 +51,12 @@ module tcn_me_reader
   logic signed [COORD_W-1:0] row_clamped_q;
   logic [2:0] beats_q;
   logic [31:0] row_offset_q;
+  logic [1:0] reuse_q;
+  logic reuse_shift_q;
+  logic [2:0] fetch_beats_q;
+  logic signed [COORD_W-1:0] first_beat;
+  logic signed [COORD_W-1:0] last_beat;
+  logic [1:0] reuse_match;
   logic [WIN_COLS-1:0][IndexW-1:0] index_q;
 
   // request side
@@ -69,6 +78,14 @@ module tcn_me_reader
   logic extract_q;
   logic [ROW_W-1:0] extract_row_q;
   logic [RowPx-1:0][GRAY_W-1:0] row_pixels;
+  logic [ROW_BEATS_MAX-1:0][AXI_DATA_W-1:0] row_beats;
+
+  // last beats of every G1 window row, per frame
+  logic [MAX_FRAMES-1:0] kept_valid_q;
+  logic signed [MAX_FRAMES-1:0][COORD_W-1:0] kept_row_q;
+  logic signed [MAX_FRAMES-1:0][COORD_W-1:0] kept_beat_q;
+  logic [KeptBeats-1:0][AXI_DATA_W-1:0] kept_rdata;
+  logic [KeptBeats-1:0][AXI_DATA_W-1:0] kept_wdata;
   logic beat_fire;
   logic row_done;
 
@@ -132,11 +149,53 @@ module tcn_me_reader
   end
 
   // geometry setup
+  assign first_beat = col_first >>> 3;
+  assign last_beat  = col_max >>> 3;
+
   always_ff @(posedge clk_i) begin
     if (state_q == StClamp) begin
       col_min_q     <= {col_first[COORD_W-1:3], 3'd0};
-      beats_q       <= 3'((col_max >>> 3) - (col_first >>> 3) + 16'sd1);
+      beats_q       <= 3'(last_beat - first_beat + 16'sd1);
       row_clamped_q <= clamp(load_q.row_start, height_top);
+    end
+  end
+
+  // beats shared with the same frame's window of the tile to the left
+  always_comb begin
+    reuse_match = '0;
+    if (load_q.reuse && kept_valid_q[load_q.frame]
+        && (kept_row_q[load_q.frame] == load_q.row_start)) begin
+      if (kept_beat_q[load_q.frame] == (col_min_q >>> 3)) begin
+        reuse_match = 2'd2;
+      end else if (kept_beat_q[load_q.frame] + 16'sd1 == (col_min_q >>> 3)) begin
+        reuse_match = 2'd1;
+      end
+    end
+  end
+
+  // At least one beat per row is fetched, because rows are counted on the bus.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIndex) begin
+      reuse_q       <= (3'(reuse_match) < beats_q) ? reuse_match : 2'(beats_q - 1'b1);
+      reuse_shift_q <= (reuse_match == 2'd1);
+      fetch_beats_q <= (3'(reuse_match) < beats_q) ? beats_q - 3'(reuse_match) : 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_valid_q <= '0;
+    end else if (flush_i) begin
+      kept_valid_q <= '0;
+    end else if ((state_q == StIndex) && load_q.keep) begin
+      kept_valid_q[load_q.frame] <= (beats_q >= 3'(KeptBeats));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StIndex) && load_q.keep) begin
+      kept_row_q[load_q.frame]  <= load_q.row_start;
+      kept_beat_q[load_q.frame] <= last_beat - 16'sd1;
     end
   end
 
@@ -153,12 +212,12 @@ module tcn_me_reader
   // row requests
   assign page_room   = (row_addr_q[11:4] > 8'(PageBeats - ROW_BEATS_MAX))
                        ? 3'(PageBeats - 32'(row_addr_q[11:4])) : 3'(ROW_BEATS_MAX);
-  assign split = !second_q && (page_room < beats_q);
-  assign first_beats = split ? page_room : beats_q;
+  assign split = !second_q && (page_room < fetch_beats_q);
+  assign first_beats = split ? page_room : fetch_beats_q;
 
   assign me_tf_rd_req_valid_o = (state_q == StIssue) && !halt_i;
   assign me_tf_rd_req_o.addr = second_q ? row_addr_q + AXI_ADDR_W'({page_room, 4'd0}) : row_addr_q;
-  assign me_tf_rd_req_o.len   = second_q ? BURST_LEN_W'(beats_q - page_room - 1'b1)
+  assign me_tf_rd_req_o.len   = second_q ? BURST_LEN_W'(fetch_beats_q - page_room - 1'b1)
                                          : BURST_LEN_W'(first_beats - 1'b1);
   assign req_fire = me_tf_rd_req_valid_o && tf_me_rd_req_ready_i;
   assign row_issued = req_fire && !split;
@@ -183,7 +242,8 @@ module tcn_me_reader
 
   always_ff @(posedge clk_i) begin
     if (state_q == StAddress) begin
-      row_addr_q      <= load_q.base + AXI_ADDR_W'(row_offset_q) + AXI_ADDR_W'({col_min_q, 1'b0});
+      row_addr_q      <= load_q.base + AXI_ADDR_W'(row_offset_q) + AXI_ADDR_W'({col_min_q, 1'b0})
+                         + AXI_ADDR_W'({reuse_q, 4'd0});
       row_unclamped_q <= load_q.row_start;
     end else if (row_issued) begin
       row_unclamped_q <= row_unclamped_q + 16'sd1;
@@ -227,10 +287,10 @@ module tcn_me_reader
     end else begin
       extract_q <= row_done;
       if (state_q == StAddress) begin
-        beat_index_q    <= '0;
+        beat_index_q    <= reuse_q;
         rows_received_q <= '0;
       end else if (beat_fire) begin
-        beat_index_q <= row_done ? '0 : beat_index_q + 1'b1;
+        beat_index_q <= row_done ? reuse_q : beat_index_q + 1'b1;
         if (row_done) begin
           rows_received_q <= rows_received_q + 1'b1;
         end
@@ -244,8 +304,35 @@ module tcn_me_reader
     end
   end
 
+  // Kept beats are read for the row being received, so the data is ready in
+  // the cycle its row is extracted.
+  tcn_sram_1r1w #(
+      .DEPTH(MAX_FRAMES * 32),
+      .WIDTH(KeptW)
+  ) u_kept_beats (
+      .clk_i  (clk_i),
+      .we_i   (extract_q && load_q.keep),
+      .waddr_i({load_q.frame, extract_row_q}),
+      .wdata_i(kept_wdata),
+      .re_i   (load_q.reuse),
+      .raddr_i({load_q.frame, rows_received_q}),
+      .rdata_o(kept_rdata)
+  );
+
+  always_comb begin
+    row_beats = beat_q;
+    if (reuse_q != '0) begin
+      row_beats[0] = reuse_shift_q ? kept_rdata[1] : kept_rdata[0];
+    end
+    if (reuse_q == 2'd2) begin
+      row_beats[1] = kept_rdata[1];
+    end
+    kept_wdata[0] = row_beats[2'(beats_q-3'd2)];
+    kept_wdata[1] = row_beats[2'(beats_q-3'd1)];
+  end
+
   // window row with the edge columns replicated
-  assign row_pixels = beat_q;
+  assign row_pixels = row_beats;
 
   always_comb begin
     for (int column = 0; column < WIN_COLS; column++) begin
@@ -253,12 +340,13 @@ module tcn_me_reader
     end
   end
 
-  assign write_o     = extract_q;
-  assign write_ref_o = load_q.to_ref;
-  assign write_row_o = extract_row_q;
-  assign done_o      = extract_q && (extract_row_q == load_q.rows - 1'b1);
+  assign write_o      = extract_q;
+  assign write_ref_o  = load_q.to_ref;
+  assign write_bank_o = load_q.bank;
+  assign write_row_o  = extract_row_q;
+  assign done_o       = extract_q && (extract_row_q == load_q.rows - 1'b1);
 
   // Data of a halted job is dropped by the fetcher, so only the bus is waited for.
-  assign idle_o      = halt_i || ((state_q == StIdle) && (in_flight_q == '0));
+  assign idle_o       = halt_i || ((state_q == StIdle) && (in_flight_q == '0));
 
 endmodule

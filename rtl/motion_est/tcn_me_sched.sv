@@ -37,8 +37,6 @@ module tcn_me_sched
     StAltLoad,
     StAltWait,
     StSearch,
-    StSearchWait,
-    StStore,
     StPush
   } state_e;
 
@@ -95,6 +93,15 @@ module tcn_me_sched
   tcn_vec_t [MAX_FRAMES-1:0] vec_set_q;
   point_t pred_q;
   point_t fallback_q;
+
+  // search in flight
+  logic search_busy_q;
+  logic store_q;
+  logic bank_q;
+  logic handoff;
+  logic [FRAME_W-1:0] search_alt_q;
+  point_t search_pred_q;
+  point_t search_fallback_q;
   point_t left;
   point_t left_step;
   logic left_exists;
@@ -200,7 +207,9 @@ module tcn_me_sched
         end
         StAltSelect: begin
           if (alt_q == (FRAME_W + 1)'(job_q.frames)) begin
-            if (level_q == LEVEL_G1) begin
+            if (search_busy_q) begin
+              state_q <= StAltSelect;
+            end else if (level_q == LEVEL_G1) begin
               state_q <= StPush;
             end else begin
               state_q <= StRefBase;
@@ -225,18 +234,10 @@ module tcn_me_sched
           end
         end
         StSearch: begin
-          if (search_ready_i) begin
-            state_q <= StSearchWait;
+          if (handoff) begin
+            state_q <= StAltSelect;
+            alt_q   <= alt_q + 1'b1;
           end
-        end
-        StSearchWait: begin
-          if (result_valid_i) begin
-            state_q <= StStore;
-          end
-        end
-        StStore: begin
-          state_q <= StAltSelect;
-          alt_q   <= alt_q + 1'b1;
         end
         StPush: begin
           if (vec_ready_i) begin
@@ -298,6 +299,10 @@ module tcn_me_sched
     load_o.level_width  = level_width;
     load_o.level_height = level_height;
     load_o.to_ref       = (state_q == StRefLoad);
+    load_o.bank         = bank_q;
+    load_o.frame        = alt;
+    load_o.keep         = (state_q == StAltLoad) && (level_q == LEVEL_G1);
+    load_o.reuse        = load_o.keep && (tile_col_q != '0);
     if (state_q == StRefLoad) begin
       load_o.row_start = block_row;
       load_o.col_start = block_col;
@@ -316,8 +321,8 @@ module tcn_me_sched
   assign g2_col   = tile_col_q[7:1];
   assign g3_raddr = {alt, (level_q == LEVEL_G3 && g3_col != '0) ? g3_col - 1'b1 : g3_col};
   assign g2_raddr = {alt, (level_q == LEVEL_G2 && g2_col != '0) ? g2_col - 1'b1 : g2_col};
-  assign g3_write = (state_q == StStore) && (level_q == LEVEL_G3);
-  assign g2_write = (state_q == StStore) && (level_q == LEVEL_G2);
+  assign g3_write = store_q && (level_q == LEVEL_G3);
+  assign g2_write = store_q && (level_q == LEVEL_G2);
 
   tcn_sram_1r1w #(
       .DEPTH(MAX_FRAMES * G3_COLS),
@@ -325,7 +330,7 @@ module tcn_me_sched
   ) u_g3_vectors (
       .clk_i  (clk_i),
       .we_i   (g3_write),
-      .waddr_i({alt, g3_col}),
+      .waddr_i({search_alt_q, g3_col}),
       .wdata_i(final_vec_q),
       .re_i   (state_q == StPredRead),
       .raddr_i(g3_raddr),
@@ -338,7 +343,7 @@ module tcn_me_sched
   ) u_g2_vectors (
       .clk_i  (clk_i),
       .we_i   (g2_write),
-      .waddr_i({alt, g2_col}),
+      .waddr_i({search_alt_q, g2_col}),
       .wdata_i(final_vec_q),
       .re_i   (state_q == StPredRead),
       .raddr_i(g2_raddr),
@@ -387,8 +392,12 @@ module tcn_me_sched
                           && (left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
                           && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
 
-  assign search_valid_o = (state_q == StSearch);
+  // The next window loads into the other bank while this search runs, but a
+  // search waits until the one before it has stored its vector.
+  assign search_valid_o = (state_q == StSearch) && !search_busy_q;
+  assign handoff = search_valid_o && search_ready_i;
   assign search_o = '{
+          bank: bank_q,
           wide: wide,
           limit: (level_q == LEVEL_G1),
           radius: radius,
@@ -404,26 +413,54 @@ module tcn_me_sched
           ceiling: job_q.ceiling
       };
 
-  // final vector
-  always_ff @(posedge clk_i) begin
-    if ((state_q == StSearchWait) && result_valid_i) begin
-      if ((level_q == LEVEL_G1) && result_i.left_kept) begin
-        final_vec_q <= left_q[alt];
-      end else if (result_i.best_valid) begin
-        final_vec_q.dx <= VEC_W'(pred_q.x + COORD_W'(result_i.best_dx));
-        final_vec_q.dy <= VEC_W'(pred_q.y + COORD_W'(result_i.best_dy));
-      end else begin
-        final_vec_q.dx <= VEC_W'(fallback_q.x);
-        final_vec_q.dy <= VEC_W'(fallback_q.y);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_busy_q <= 1'b0;
+      store_q       <= 1'b0;
+      bank_q        <= 1'b0;
+    end else if (flush_i) begin
+      search_busy_q <= 1'b0;
+      store_q       <= 1'b0;
+      bank_q        <= 1'b0;
+    end else begin
+      store_q <= search_busy_q && result_valid_i;
+      if (handoff) begin
+        search_busy_q <= 1'b1;
+        bank_q        <= !bank_q;
+      end else if (store_q) begin
+        search_busy_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == StStore) && (level_q == LEVEL_G1)) begin
-      left_q[alt] <= final_vec_q;
+    if (handoff) begin
+      search_alt_q      <= alt;
+      search_pred_q     <= pred_q;
+      search_fallback_q <= fallback_q;
+    end
+  end
+
+  // final vector
+  always_ff @(posedge clk_i) begin
+    if (search_busy_q && result_valid_i) begin
+      if ((level_q == LEVEL_G1) && result_i.left_kept) begin
+        final_vec_q <= left_q[search_alt_q];
+      end else if (result_i.best_valid) begin
+        final_vec_q.dx <= VEC_W'(search_pred_q.x + COORD_W'(result_i.best_dx));
+        final_vec_q.dy <= VEC_W'(search_pred_q.y + COORD_W'(result_i.best_dy));
+      end else begin
+        final_vec_q.dx <= VEC_W'(search_fallback_q.x);
+        final_vec_q.dy <= VEC_W'(search_fallback_q.y);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_q && (level_q == LEVEL_G1)) begin
+      left_q[search_alt_q] <= final_vec_q;
       if (tile_col_q == '0) begin
-        row_first_q[alt] <= final_vec_q;
+        row_first_q[search_alt_q] <= final_vec_q;
       end
     end
   end
@@ -433,8 +470,8 @@ module tcn_me_sched
       vec_set_q <= '0;
     end else if (flush_i || (state_q == StTile)) begin
       vec_set_q <= '0;
-    end else if ((state_q == StStore) && (level_q == LEVEL_G1)) begin
-      vec_set_q[alt] <= final_vec_q;
+    end else if (store_q && (level_q == LEVEL_G1)) begin
+      vec_set_q[search_alt_q] <= final_vec_q;
     end
   end
 

@@ -7,6 +7,7 @@ module tcn_me_search
     input  logic                       flush_i,
     input  logic                       write_i,
     input  logic                       write_ref_i,
+    input  logic                       write_bank_i,
     input  logic           [ROW_W-1:0] write_row_i,
     input  tcn_me_row_t                write_data_i,
     input  logic                       search_valid_i,
@@ -174,16 +175,17 @@ module tcn_me_search
 
   assign alt_raddr = ROW_W'(row_q) + ROW_W'(step_y) + ROW_W'(search_q.radius);
 
+  // two banks, so the next alternate can load during this search
   tcn_sram_1r1w #(
-      .DEPTH(32),
+      .DEPTH(64),
       .WIDTH(WIN_COLS * GRAY_W)
   ) u_alt_buffer (
       .clk_i  (clk_i),
       .we_i   (write_i && !write_ref_i),
-      .waddr_i(write_row_i),
+      .waddr_i({write_bank_i, write_row_i}),
       .wdata_i(write_data_i),
       .re_i   (issue),
-      .raddr_i(alt_raddr),
+      .raddr_i({search_q.bank, alt_raddr}),
       .rdata_o(alt_rdata)
   );
 
