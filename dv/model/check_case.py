@@ -187,6 +187,18 @@ class Checker:
                     self.report(f"reset {n} {figure.replace('_', ' ')} outstanding", value,
                                 f">= {spec[key]}", value >= spec[key])
 
+    def check_denoise(self, spec):
+        n = spec.get("job", 0)
+        image, source = self.output(n)
+        change = np.abs(image - self.arrays[f"merged_{n}"])
+        if "max_change" in spec:
+            self.report(f"job {n} {source} max change by the denoiser", int(change.max()),
+                        f"<= {spec['max_change']}", change.max() <= spec["max_change"])
+        if "min_changed" in spec:
+            changed = float(np.count_nonzero(change) / change.size)
+            self.report(f"job {n} {source} fraction changed by the denoiser", f"{changed:.4f}",
+                        f">= {spec['min_changed']}", changed >= spec["min_changed"])
+
     def check_vectors(self, spec):
         # the records are the model's, and the memory compare holds the design's to them
         for n in spec.get("jobs", [spec.get("job", 0)]):
@@ -233,6 +245,8 @@ class Checker:
                 self.check_static_input(spec)
             elif name == "vectors":
                 self.check_vectors(spec)
+            elif name == "denoise":
+                self.check_denoise(spec)
             elif name == "halts":
                 if not self.model_only:
                     self.check_halts(spec)

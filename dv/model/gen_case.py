@@ -330,6 +330,9 @@ class CaseBuilder:
         desc = job.desc.copy()
         apply_fields(desc, step.get("set", {}))
         outcome = self.model.push(desc)
+        if desc.denoise and outcome.code == model.PUSH_FEATURE and "code" not in step:
+            raise ValueError(f"job {job.index} sets DENOISE, which is refused with code 9 "
+                             f"until the denoiser is in the top; run with --denoise")
         if "code" in step and step["code"] != outcome.code:
             raise ValueError(f"push of job {job.index} gives code {outcome.code}, "
                              f"case expects {step['code']}")
@@ -701,7 +704,8 @@ class CaseBuilder:
         for n, result in enumerate(self.model.results):
             d = result.desc
             merged = result.merge
-            arrays[f"out_{n}"] = merged.output
+            arrays[f"out_{n}"] = result.image
+            arrays[f"merged_{n}"] = merged.output
             arrays[f"float_{n}"] = tcn_float.float_merge(d, result.stored, merged.weights,
                                                          merged.fallback)
             reference = result.stored[d.ref_index]
@@ -757,7 +761,11 @@ def main():
     parser = argparse.ArgumentParser(description="build a top-level case")
     parser.add_argument("case")
     parser.add_argument("outdir")
+    parser.add_argument("--denoise", action="store_true",
+                        help="accept DENOISE pushes before the top has the denoiser")
     args = parser.parse_args()
+    if args.denoise:
+        model.DENOISE_REFUSED = False
     case = json.loads(Path(args.case).read_text())
     case.setdefault("name", Path(args.case).stem)
     meta = CaseBuilder(case, args.outdir).build()

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import tcn_align
+import tcn_denoise
 
 OUT_MAX = (1 << 20) - 1
 CURVE_MAX = (1 << 14) - 1
@@ -32,6 +33,10 @@ PUSH_ALIGNMENT = 7
 PUSH_PITCH = 8
 PUSH_FEATURE = 9
 PUSH_PEDESTAL = 10
+
+# Refuse DENOISE with the feature code while the top has no denoiser, as the block does.
+# gen_case.py --denoise lifts this for cases written ahead of the design.
+DENOISE_REFUSED = True
 
 PYRAMID_TAPS = np.array([1, 4, 6, 4, 1], dtype=np.int64)
 RECIP = np.array([(2 * (1 << 25) + (513 + 2 * i)) // (2 * (513 + 2 * i)) for i in range(256)],
@@ -223,7 +228,7 @@ def validate(desc, queue_count=0, halted=False):
     if desc.frame_pitch < layout(w, h, writes_pyramid(desc)).region:
         return PUSH_PITCH
 
-    if desc.denoise:
+    if desc.denoise and DENOISE_REFUSED:
         return PUSH_FEATURE
 
     if any(desc.pedestal > b for fs in frames for b in fs.black):
@@ -439,10 +444,14 @@ def padded(image, halo=2):
 
 def correct_defects(raw, bayer, threshold):
     h, w = raw.shape
-    pad = padded(raw)
+    rows = np.arange(h)[:, None]
+    cols = np.arange(w)[None, :]
 
+    # a neighbour outside the frame is taken at the opposite offset
     def tap(dy, dx):
-        return pad[2 + dy:2 + dy + h, 2 + dx:2 + dx + w]
+        ty = np.where((rows + dy < 0) | (rows + dy >= h), rows - dy, rows + dy)
+        tx = np.where((cols + dx < 0) | (cols + dx >= w), cols - dx, cols + dx)
+        return raw[ty, tx]
 
     green_taps = [(-1, -1), (-1, 1), (1, -1), (1, 1), (0, -2), (0, 2), (-2, 0), (2, 0)]
     other_taps = [(0, -2), (0, 2), (-2, 0), (2, 0), (-2, -2), (-2, 2), (2, -2), (2, 2)]
@@ -684,6 +693,7 @@ class JobResult:
     frame_error: bool = False
     sequence_error: bool = False
     vectors: np.ndarray = None
+    image: np.ndarray = None
 
 
 def words_to_bytes(values, width_bytes):
@@ -713,15 +723,18 @@ def run_job(desc, raw_frames, memory=None):
     vectors = tcn_align.estimate(desc, levels) if desc.align else None
     result = merge(desc, stored, vectors)
     records = statistics(desc, result, vectors)
+    image = result.output
+    if desc.denoise:
+        image = tcn_denoise.denoise_job(desc, image, result.weights.sum(axis=0))
     if memory is not None:
         if desc.curve:
-            curved = apply_curve(desc.curve_points, result.output)
+            curved = apply_curve(desc.curve_points, image)
             memory.write_rows(desc.out_base, desc.out_stride, words_to_bytes(curved, 2))
         else:
-            memory.write_rows(desc.out_base, desc.out_stride, words_to_bytes(result.output, 4))
+            memory.write_rows(desc.out_base, desc.out_stride, words_to_bytes(image, 4))
         if desc.stats:
             memory.write(desc.stats_base, words_to_bytes(records, 4).reshape(-1))
-    return JobResult(desc, lay, raw_frames, stored, result, records, vectors=vectors)
+    return JobResult(desc, lay, raw_frames, stored, result, records, vectors=vectors, image=image)
 
 
 # a whole case: pushes, stream and completions in program order

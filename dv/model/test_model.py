@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import tcn_denoise  # noqa: E402
 import tcn_model as model  # noqa: E402
 from tcn_float import error_figures, float_merge  # noqa: E402
 import tcn_scene as scene  # noqa: E402
@@ -438,8 +439,13 @@ def test_defect_replacement():
     out = model.correct_defects(raw, 0, 200)
     assert out[10, 10] == 1000 and out[60, 61] == 1000 and out[2, 2] == 1000
 
-    # the outer two rows and columns count themselves among their neighbours
-    assert out[0, 1] == 0 and out[63, 63] == 2000
+    # border pixels take their missing neighbours from the opposite side, never themselves
+    assert out[0, 1] == 1000 and out[63, 63] == 1000
+    edge = np.full((64, 64), 1000, dtype=np.int64)
+    edge[1, 0] = 4095
+    edge[62, 63] = 0
+    assert model.correct_defects(edge, 1, 200)[1, 0] == 1000
+    assert model.correct_defects(edge, 1, 200)[62, 63] == 1000
     raw[20, 20] = 1150
     assert model.correct_defects(raw, 0, 200)[20, 20] == 1150
 
@@ -511,6 +517,119 @@ def test_large_job_speed():
     lines = sum(1 for _ in memory.runs())
     elapsed = time.time() - start
     assert lines > 0 and elapsed < 60, f"{elapsed:.1f} s"
+
+
+# denoiser
+
+def scalar_denoise(values, wsum, h, strength, noise_a, noise_b):
+    rows, cols = len(values), len(values[0])
+
+    def at(y, x):
+        y = -y if y < 0 else (2 * (rows - 1) - y if y >= rows else y)
+        x = -x if x < 0 else (2 * (cols - 1) - x if x >= cols else x)
+        return int(values[y][x])
+
+    out = [[0] * cols for _ in range(rows)]
+    for y in range(rows):
+        for x in range(cols):
+            u = int(values[y][x])
+            c = 2 * (y % 2) + x % 2
+            var = max(1, ((noise_a[c] * min(65535, u >> 4)) >> 8) + noise_b[c])
+            count = total = 0
+            for dy in (-2, 0, 2):
+                for dx in (-2, 0, 2):
+                    v = at(y + dy, x + dx)
+                    d = min(65535, abs(v - u) >> 4)
+                    if (dy, dx) == (0, 0) or 16 * d * d <= h * var:
+                        count += 1
+                        total += v
+            recip = int(Fraction(65536, count) + Fraction(1, 2))
+            mean = (total * recip + 32768) >> 16
+            s = strength[min(15, int(wsum[y][x]) >> 7)]
+            out[y][x] = min(max(u + ((s * (mean - u) + 128) >> 8), 0), (1 << 20) - 1)
+    return out
+
+
+def test_denoise_against_scalar_loop():
+    rng = np.random.default_rng(31)
+    rows, cols = 38, 42
+    base = rng.uniform(0, 1 << 20, (rows // 8 + 1, cols // 8 + 1))
+    smooth = np.kron(base, np.ones((8, 8)))[:rows, :cols]
+    values = np.clip(smooth + rng.normal(0, 3000, (rows, cols)), 0, (1 << 20) - 1)
+    values = values.astype(np.int64)
+    values[0:6, 0:6] = (1 << 20) - 1
+    values[30:, 36:] = 0
+    values[12:20, 20:28] = rng.integers(0, 64, (8, 8))
+    wsum = rng.integers(0, 2049, (rows, cols))
+    strength = sorted(rng.integers(0, 256, 16).tolist(), reverse=True)
+    strength[0] = 255
+    noise_a = [0, 300, 5000, 65535]
+    noise_b = [4000, 0, 65535, 900]
+    for h in (0, 16, 77, 255):
+        got = tcn_denoise.denoise(values, wsum, h, strength, noise_a, noise_b)
+        want = scalar_denoise(values.tolist(), wsum.tolist(), h, strength, noise_a, noise_b)
+        assert got.tolist() == want, f"H {h}: {np.count_nonzero(got != np.array(want))} differ"
+    assert (got != values).mean() > 0.5 and (got == (1 << 20) - 1).any() and (got == 0).any()
+
+
+def test_denoise_by_hand():
+    # 9 * 7282 exceeds 65536, so a flat field above 16383 rises by one at full strength
+    flat = np.full((64, 64), 20000)
+    wsum = np.zeros((64, 64), dtype=np.int64)
+    wsum[:, 32:] = 2048
+    table = [255] + [0] * 14 + [128]
+    out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
+    assert (out[:, :32] == 20001).all() and (out[:, 32:] == 20001).all()
+    flat[:] = 16000
+    out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
+    assert (out == 16000).all()
+
+    # centre 1600 with var 100 + 80: a tap 480 away is included from H 80 on
+    image = np.full((64, 64), 1600)
+    image[30, 30] = 2080
+    table = [255] * 16
+    for h, expected in ((79, 1600), (80, 1653)):
+        out = tcn_denoise.denoise(image, np.zeros((64, 64), np.int64), h, table,
+                                  [256] * 4, [80] * 4)
+        assert out[28, 28] == expected, (h, out[28, 28])
+
+
+def test_denoise_rectangles_cover_frame():
+    for width, height in ((64, 64), (66, 98), (98, 70), (130, 66), (8192, 6144)):
+        rects = tcn_denoise.rectangles(width, height)
+        cols, rows = -(-width // 32), -(-height // 32)
+        assert len(rects) == cols * rows
+        hits = np.zeros((height, width), dtype=np.int64)
+        for x0, y0, x1, y1 in rects:
+            assert x0 % 8 == 0 and x1 - x0 <= 40 and y1 - y0 <= 36
+            hits[y0:y1, x0:x1] += 1
+        assert (hits == 1).all()
+        assert rects == sorted(rects, key=lambda r: (r[1], r[0]))
+
+
+def test_denoise_job_hooks():
+    rng = np.random.default_rng(32)
+    desc = burst_descriptor(3, 66, 70, ref_index=2, denoise=1, h=40, stats=1)
+    desc.dn_strength = list(range(240, 0, -15))
+    desc.frame[2].noise_a = [100, 200, 300, 400]
+    desc.frame[2].noise_b = [9, 40, 3, 70]
+    raw = [np.clip(rng.normal(900, 40, (70, 66)), 0, 4095).astype(np.int64) for _ in range(3)]
+    raw[1][10:20, 10:20] = 4095
+    refused = model.validate(desc) == model.PUSH_FEATURE
+    try:
+        model.DENOISE_REFUSED = False
+        assert model.validate(desc) == model.PUSH_OK
+    finally:
+        model.DENOISE_REFUSED = True
+    assert refused
+    result = model.run_job(desc, raw, model.MemoryImage())
+    total = result.merge.weights.sum(axis=0)
+    want = scalar_denoise(result.merge.output.tolist(), total.tolist(), 40, desc.dn_strength,
+                          desc.frame[2].noise_a, desc.frame[2].noise_b)
+    assert result.image.tolist() == want and (result.image != result.merge.output).any()
+    plain = desc.copy()
+    plain.denoise = 0
+    assert (model.run_job(plain, raw).records == result.records).all()
 
 
 def main():
