@@ -53,6 +53,8 @@ UNIT_TESTS = {
     "job_ctrl": "top/video_pair",
     "ingress": "top/video_pair",
     "out_write": "top/video_pair",
+    "motion_est": "unit/motion_est",
+    "denoise": "top/denoise_bayer_phases",
 }
 
 
