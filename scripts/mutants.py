@@ -214,18 +214,14 @@ endmodule
 """
 
 
-def rtl_files(tree):
-    """Design sources in file-list order, with the RAM and clock-gate wrappers left out."""
-    files = []
-
-    def walk(list_file):
-        for line in open(os.path.join(tree, list_file)):
-            line = line.strip()
-            if line.startswith("-f "):
-                walk(line[3:].strip())
-            elif line and "/lib/sim/" not in line:
-                files.append(os.path.join(tree, line))
-    walk("rtl/tcn_hdr_sim.f")
+def rtl_files(tree, unit):
+    """The package, the common library and the unit's own sources, without RAM models."""
+    files = [os.path.join(tree, "rtl/pkg/tcn_pkg.sv"), os.path.join(tree, "rtl/lib/tcn_fifo.sv"),
+             os.path.join(tree, "rtl/lib/tcn_recip_table.sv")]
+    for line in open(os.path.join(tree, "rtl", unit, f"{unit}.f")):
+        line = line.strip()
+        if line and not line.startswith("-") and "/pkg/tcn_pkg.sv" not in line:
+            files.append(os.path.join(tree, line))
     return files
 
 
@@ -238,16 +234,19 @@ def prove_equivalent(row, tree):
     open(stubs, "w").write(STUBS)
 
     def section(root):
-        sources = " ".join([stubs] + rtl_files(root))
+        sources = " ".join([stubs] + rtl_files(root, row["unit"]))
         return (f"read_slang {sources} --top {module} --empty-blackboxes\n"
-                f"prep -top {module}\n")
+                f"prep -top {module}\nmemory_map\nopt_clean\n")
     config = os.path.join(work, "mutant.eqy")
     with open(config, "w") as handle:
         handle.write("[gold]\n" + section(ROOT) + "\n[gate]\n" + section(tree)
                      + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    result = subprocess.run(f"cd {work} && eqy -f mutant.eqy", shell=True,
-                            capture_output=True, text=True, timeout=1200,
-                            env=dict(os.environ, TMPDIR="/tmp"))
+    try:
+        result = subprocess.run(f"cd {work} && eqy -f mutant.eqy", shell=True,
+                                capture_output=True, text=True, timeout=600,
+                                env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return False
     return "PASS" in result.stdout and result.returncode == 0
 
 
