@@ -330,7 +330,8 @@ class CaseBuilder:
         desc = job.desc.copy()
         apply_fields(desc, step.get("set", {}))
         outcome = self.model.push(desc)
-        if desc.denoise and outcome.code == model.PUSH_FEATURE and "code" not in step:
+        refused = outcome.code == model.PUSH_FEATURE
+        if desc.denoise and refused and step.get("code") != model.PUSH_FEATURE:
             raise ValueError(f"job {job.index} sets DENOISE, which is refused with code 9 "
                              f"until the denoiser is in the top; run with --denoise")
         if "code" in step and step["code"] != outcome.code:
@@ -707,7 +708,7 @@ class CaseBuilder:
             arrays[f"out_{n}"] = result.image
             arrays[f"merged_{n}"] = merged.output
             arrays[f"float_{n}"] = tcn_float.float_merge(d, result.stored, merged.weights,
-                                                         merged.fallback)
+                                                         merged.fallback, result.vectors)
             reference = result.stored[d.ref_index]
             arrays[f"ref_stored_{n}"] = reference
             job = next(j for j in self.accepted_jobs if j.desc.job_id == d.job_id)

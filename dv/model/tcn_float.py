@@ -1,11 +1,15 @@
 import numpy as np
 
+import tcn_align
 from tcn_model import OUT_MAX
 
 
-def float_merge(desc, stored, weights, fallback):
+# the same quantized weights, with every frame read at its tile's displacement
+def float_merge(desc, stored, weights, fallback, vectors=None):
     gains = np.array([desc.frame[f].gain for f in range(desc.frames)], dtype=np.float64) / 256.0
     signal = np.stack([(stored[f] - desc.pedestal).astype(np.float64) for f in range(desc.frames)])
+    if vectors is not None:
+        signal, _, _ = tcn_align.displace(signal, np.zeros(signal.shape, dtype=bool), vectors)
     scaled = 16.0 * signal * gains[:, None, None]
     w = weights.astype(np.float64)
     total = w.sum(axis=0)
