@@ -10,6 +10,7 @@ dv/checkers/tcn_tile_fetch_checker.sv
 dv/checkers/tcn_motion_est_checker.sv
 dv/checkers/tcn_merge_checker.sv
 dv/checkers/tcn_out_write_checker.sv
+dv/checkers/tcn_denoise_checker.sv
 dv/tb/tcn_tb_axi_memory.sv
 dv/tb/tcn_tb_pixel_source.sv
 dv/tb/tcn_tb_apb_host.sv

@@ -2,13 +2,13 @@ module tb_top;
   import tcn_pkg::*;
   import tcn_tb_pkg::*;
 
-  // Delays are in the default unit of 1 ps, so the clock runs at the nominal 2.60 ns.
+  // delays are in the default unit of 1 ps, so the clock runs at the nominal 2.60 ns.
   localparam int unsigned HalfPeriod = 1300;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned ApbMaxWait = 1000;
   localparam int unsigned UnitsIdleCycles = 200;
 
-  // A halt cause must be set within 64 cycles of the last response or owed W beat. One more
+  // a halt cause must be set within 64 cycles of the last response or owed W beat. One more
   // cycle passes before irq_o is sampled high, because the cause is a flop.
   localparam longint unsigned DrainBound = 65;
   localparam logic [APB_DATA_W-1:0] ProbeJobId = 32'h0000_a5c3;
@@ -18,7 +18,7 @@ module tb_top;
   // counts against it
   localparam longint unsigned HaltReach = 8;
 
-  // The testbench drives the reset from its command process and the clock has a start value.
+  // the testbench drives the reset from its command process and the clock has a start value.
   // verilator lint_off SYNCASYNCNET
   // verilator lint_off PROCASSINIT
   logic clk = 1'b0;
@@ -275,10 +275,10 @@ module tb_top;
     end
   endfunction
 
-  // Monitor state is updated in place with blocking assignments.
+  // monitor state is updated in place with blocking assignments.
   // verilator lint_off BLKSEQ
 
-  // The first error response starts a halt, and the next rise of irq_o ends it. Only the halt
+  // the first error response starts a halt, and the next rise of irq_o ends it. Only the halt
   // causes are enabled while a case waits for one.
   always @(posedge clk) begin
     longint unsigned since;
@@ -336,7 +336,7 @@ module tb_top;
     end
   end
 
-  // Outputs are quiet in reset. In the first cycle after it every ready is high, and the
+  // outputs are quiet in reset. In the first cycle after it every ready is high, and the
   // transfers offered at the next edge are taken.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -454,7 +454,7 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
-  // The APB setup phase shares the edge that releases the reset. Stream and AXI responses are
+  // the APB setup phase shares the edge that releases the reset. Stream and AXI responses are
   // offered from the next edge, the earliest that AMBA allows.
   task automatic reset_with_access(int unsigned cycles, string stream_path);
     logic [APB_DATA_W-1:0] data;
@@ -750,7 +750,7 @@ module tb_top;
     commands_done = 1'b1;
   endtask
 
-  // A stray response must be counted by the block exactly once.
+  // a stray response must be counted by the block exactly once.
   task automatic check_strays();
     logic [APB_DATA_W-1:0] data;
     bit ok;
@@ -863,7 +863,7 @@ module tb_top;
   initial begin
     int problems;
 
-    // Reset falls after time zero, so that every asynchronous reset sees an edge before the first
+    // reset falls after time zero, so that every asynchronous reset sees an edge before the first
     // clock.
     rst_n = 1'b1;
     #1;
@@ -873,7 +873,7 @@ module tb_top;
       $fatal(1, "no +case=DIR given");
     end
 
-    // An assertion stops the simulation before the end of the case, so the result reads FAIL
+    // an assertion stops the simulation before the end of the case, so the result reads FAIL
     // until the end check overwrites it.
     begin
       int fd;

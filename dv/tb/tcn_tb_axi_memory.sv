@@ -146,7 +146,7 @@ module tcn_tb_axi_memory
     pair_errors = settings.pair_errors;
   endfunction
 
-  // With paired errors the first error read burst and the first error write response wait for
+  // with paired errors the first error read burst and the first error write response wait for
   // each other and go out in the same cycle.
   function automatic bit error_response_due();
     foreach (responses[i]) if (responses[i].due <= cycle_i && responses[i].resp[1]) return 1'b1;
@@ -208,7 +208,7 @@ module tcn_tb_axi_memory
     return $urandom_range(99) < percent;
   endfunction
 
-  // An address rule answers the first burst of its channel that covers the address.
+  // an address rule answers the first burst of its channel that covers the address.
   function automatic logic [1:0] injected_resp(bit on_b, longint unsigned burst,
                                                longint unsigned address, int unsigned length);
     foreach (error_rules[i]) begin
@@ -489,7 +489,7 @@ module tcn_tb_axi_memory
       stray_presented_b = stray;
       return;
     end
-    // B responses go out in order, except that a held error lets later ones pass
+    // b responses go out in order, except that a held error lets later ones pass
     choice = -1;
     foreach (responses[i]) begin
       if (responses[i].due > cycle_i) continue;
@@ -530,11 +530,11 @@ module tcn_tb_axi_memory
     end
   endtask
 
-  // Model state is updated in place with blocking assignments, and only the ports are driven with
+  // model state is updated in place with blocking assignments, and only the ports are driven with
   // nonblocking ones.
   // verilator lint_off BLKSEQ
 
-  // Everything outstanding is dropped in reset, as an interconnect reset together with the block
+  // everything outstanding is dropped in reset, as an interconnect reset together with the block
   // would do. Memory contents and the traffic counts are kept.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -653,7 +653,7 @@ module tcn_tb_axi_memory
 
       if (!(m_axi_bvalid_o && !m_axi_bready_i)) present_response();
 
-      // Write data is accepted ahead of its address on purpose, so that a W beat sent before its
+      // write data is accepted ahead of its address on purpose, so that a W beat sent before its
       // AW reaches the checker instead of being held off by the memory.
       m_axi_arready_o <= chance(ar_ready_pct);
       m_axi_awready_o <= chance(aw_ready_pct);

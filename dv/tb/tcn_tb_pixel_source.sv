@@ -76,10 +76,10 @@ module tcn_tb_pixel_source
     return presenting || gap_left != 0 || items.size() != 0;
   endfunction
 
-  // Source state is updated in place, and only the ports use nonblocking assignments.
+  // source state is updated in place, and only the ports use nonblocking assignments.
   // verilator lint_off BLKSEQ
 
-  // Idle cycles carry random data and sideband, so that a beat taken without tvalid is caught by
+  // idle cycles carry random data and sideband, so that a beat taken without tvalid is caught by
   // the memory check. In reset the beat on the port is taken back and offered again afterwards,
   // so the first beat can go out at the first edge after reset.
   always @(posedge clk_i) begin

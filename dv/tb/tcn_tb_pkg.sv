@@ -69,7 +69,7 @@ package tcn_tb_pkg;
     return 1'b1;
   endfunction
 
-  // The settings class lives in the package because the memory model and the top both take it.
+  // the settings class lives in the package because the memory model and the top both take it.
   // verilator lint_off DECLFILENAME
   // verilator lint_off UNUSEDSIGNAL
   class case_config;

@@ -173,7 +173,7 @@ module tcn_me_reader
     end
   end
 
-  // At least one beat per row is fetched, because rows are counted on the bus.
+  // at least one beat per row is fetched, because rows are counted on the bus.
   always_ff @(posedge clk_i) begin
     if (state_q == StIndex) begin
       reuse_q       <= (3'(reuse_match) < beats_q) ? reuse_match : 2'(beats_q - 1'b1);
@@ -304,7 +304,7 @@ module tcn_me_reader
     end
   end
 
-  // Kept beats are read for the row being received, so the data is ready in
+  // kept beats are read for the row being received, so the data is ready in
   // the cycle its row is extracted.
   tcn_sram_1r1w #(
       .DEPTH(MAX_FRAMES * 32),
@@ -346,7 +346,7 @@ module tcn_me_reader
   assign write_row_o  = extract_row_q;
   assign done_o       = extract_q && (extract_row_q == load_q.rows - 1'b1);
 
-  // Data of a halted job is dropped by the fetcher, so only the bus is waited for.
+  // data of a halted job is dropped by the fetcher, so only the bus is waited for.
   assign idle_o       = halt_i || ((state_q == StIdle) && (in_flight_q == '0));
 
 endmodule

@@ -392,7 +392,7 @@ module tcn_me_sched
                           && (left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
                           && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
 
-  // The next window loads into the other bank while this search runs, but a
+  // the next window loads into the other bank while this search runs, but a
   // search waits until the one before it has stored its vector.
   assign search_valid_o = (state_q == StSearch) && !search_busy_q;
   assign handoff = search_valid_o && search_ready_i;

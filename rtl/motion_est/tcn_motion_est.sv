@@ -126,7 +126,7 @@ module tcn_motion_est
       .count_o    (vec_count)
   );
 
-  // During a halt the job is abandoned, so only the bus counts.
+  // during a halt the job is abandoned, so only the bus counts.
   assign me_jc_idle_o = reader_idle
                         && (jc_all_halt_i || (!sched_busy && search_ready && (vec_count == '0)));
 

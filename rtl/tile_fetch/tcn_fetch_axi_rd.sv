@@ -255,7 +255,7 @@ module tcn_fetch_axi_rd
       };
   assign est_order_in = '{id: free_id, len: est_req_i.len};
 
-  // An order queue holds one entry per ID, so it never fills.
+  // an order queue holds one entry per ID, so it never fills.
   /* verilator lint_off PINCONNECTEMPTY */
   tcn_fifo #(
       .T    (tcn_fetch_order_t),
@@ -293,7 +293,7 @@ module tcn_fetch_axi_rd
   /* verilator lint_on PINCONNECTEMPTY */
 
   // drain arbitration
-  // A burst whose rlast came early is drained as if complete, so a short
+  // a burst whose rlast came early is drained as if complete, so a short
   // response cannot hang the client.
   assign win_beat_ready = win_order_valid
                           && ((received_q[win_order.id] > win_position_q) || returned_q[win_order.id]);
@@ -361,7 +361,7 @@ module tcn_fetch_axi_rd
   assign win_drained_o = win_drained_q;
 
   // estimator data, dropped at the drain during a halt
-  // The drain reads only with a free entry counted, so the ready is not needed.
+  // the drain reads only with a free entry counted, so the ready is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
   tcn_fifo #(
       .T    (tcn_rdat_t),

@@ -259,7 +259,7 @@ module tcn_fetch_sched
     read_last = pair_q ? last_beat_pair_q : last_beat_q;
   end
 
-  // The window of this frame one tile back must have left the store, or at
+  // the window of this frame one tile back must have left the store, or at
   // least the rows that the next burst refills.
   assign window_room = (32'(pending_q) <= 32'(frames_q));
   assign row_room = (32'(pending_q) < 32'(frames_q)) || (slot_q < free_slots_i);

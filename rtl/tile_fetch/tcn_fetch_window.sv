@@ -105,7 +105,7 @@ module tcn_fetch_window
   // frame row of the current window row, edges replicated by colour
   assign y_source = source_row(y_q);
 
-  // Store rows below the smaller slot of this row and the next are never read
+  // store rows below the smaller slot of this row and the next are never read
   // again by the window, so the next tile of this frame may refill them.
   assign next_source = source_row(y_q + 16'sd1);
   assign slot_floor = SLOT_W'(((next_source < y_source) ? next_source : y_source) - cmd_q.row_lo);

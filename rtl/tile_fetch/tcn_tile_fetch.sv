@@ -6,7 +6,7 @@ module tcn_tile_fetch
     input logic rst_ni,
 
     input  logic         jc_mg_start_i,
-    // The fetcher reads only the geometry, frame and address fields of the job.
+    // the fetcher reads only the geometry, frame and address fields of the job.
     /* verilator lint_off UNUSEDSIGNAL */
     input  tcn_job_t     jc_mg_job_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -204,7 +204,7 @@ module tcn_tile_fetch
       .busy_o       (window_busy)
   );
 
-  // During a halt the pending windows are abandoned, so only the bus counts.
+  // during a halt the pending windows are abandoned, so only the bus counts.
   assign tf_jc_idle_o = !outstanding
                         && (jc_all_halt_i
                             || (!sched_busy && !window_busy && !queued_cmd_valid && !allocated

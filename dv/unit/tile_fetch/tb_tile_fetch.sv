@@ -519,7 +519,7 @@ module tb_tile_fetch;
           win_beat++;
         end
       end
-      // A paced merge takes a tile every (N-1)*512 cycles, the reference at
+      // a paced merge takes a tile every (N-1)*512 cycles, the reference at
       // the tile start and alternate j at the start of pass j.
       if (cfg.paced) begin
         longint unsigned wanted;

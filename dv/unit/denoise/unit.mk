@@ -1,0 +1,1 @@
+$(eval $(call UNIT_TB,denoise,tb_denoise,dv/unit/denoise/tb.f))
