@@ -6,4 +6,5 @@ rtl/pkg/tcn_pkg.sv
 -f rtl/merge/merge.f
 -f rtl/out_write/out_write.f
 -f rtl/motion_est/motion_est.f
+-f rtl/denoise/denoise.f
 rtl/top/tcn_hdr_top.sv

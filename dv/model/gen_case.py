@@ -330,10 +330,6 @@ class CaseBuilder:
         desc = job.desc.copy()
         apply_fields(desc, step.get("set", {}))
         outcome = self.model.push(desc)
-        refused = outcome.code == model.PUSH_FEATURE
-        if desc.denoise and refused and step.get("code") != model.PUSH_FEATURE:
-            raise ValueError(f"job {job.index} sets DENOISE, which is refused with code 9 "
-                             f"until the denoiser is in the top; run with --denoise")
         if "code" in step and step["code"] != outcome.code:
             raise ValueError(f"push of job {job.index} gives code {outcome.code}, "
                              f"case expects {step['code']}")
@@ -762,11 +758,7 @@ def main():
     parser = argparse.ArgumentParser(description="build a top-level case")
     parser.add_argument("case")
     parser.add_argument("outdir")
-    parser.add_argument("--denoise", action="store_true",
-                        help="accept DENOISE pushes before the top has the denoiser")
     args = parser.parse_args()
-    if args.denoise:
-        model.DENOISE_REFUSED = False
     case = json.loads(Path(args.case).read_text())
     case.setdefault("name", Path(args.case).stem)
     meta = CaseBuilder(case, args.outdir).build()

@@ -6,7 +6,7 @@ OFFSETS = (-2, 0, 2)
 HALO = 2
 STRENGTH_ENTRIES = 16
 STRENGTH_SHIFT = 7
-RECIP9 = np.array([0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282],
+RECIP9 = np.array([0, 16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152, 1864135],
                   dtype=np.int64)
 
 
@@ -45,11 +45,11 @@ def denoise(values, wsum, h, strength, noise_a, noise_b):
         for dx in OFFSETS:
             tap = pad[HALO + dy:HALO + dy + rows, HALO + dx:HALO + dx + cols]
             d = np.minimum(DIFF_MAX, np.abs(tap - values) >> 4)
-            keep = (16 * d * d <= limit) | (dy == 0 and dx == 0)
+            keep = (16 * d * d < limit) | (dy == 0 and dx == 0)
             total += np.where(keep, tap, 0)
             count += keep
 
-    mean = (total * RECIP9[count] + 32768) >> 16
+    mean = (total * RECIP9[count] + (1 << 23)) >> 24
     step = (strength_of(wsum, strength) * (mean - values) + 128) >> 8
     return np.clip(values + step, 0, OUT_MAX)
 

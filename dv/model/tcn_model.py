@@ -34,10 +34,6 @@ PUSH_PITCH = 8
 PUSH_FEATURE = 9
 PUSH_PEDESTAL = 10
 
-# Refuse DENOISE with the feature code while the top has no denoiser, as the block does.
-# gen_case.py --denoise lifts this for cases written ahead of the design.
-DENOISE_REFUSED = True
-
 PYRAMID_TAPS = np.array([1, 4, 6, 4, 1], dtype=np.int64)
 RECIP = np.array([(2 * (1 << 25) + (513 + 2 * i)) // (2 * (513 + 2 * i)) for i in range(256)],
                  dtype=np.int64)
@@ -227,9 +223,6 @@ def validate(desc, queue_count=0, halted=False):
 
     if desc.frame_pitch < layout(w, h, writes_pyramid(desc)).region:
         return PUSH_PITCH
-
-    if desc.denoise and DENOISE_REFUSED:
-        return PUSH_FEATURE
 
     if any(desc.pedestal > b for fs in frames for b in fs.black):
         return PUSH_PEDESTAL

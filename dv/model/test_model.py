@@ -318,7 +318,8 @@ def test_validation_order():
     assert code(stats_base=0x7000_0080) == model.PUSH_ALIGNMENT
     assert code(frame_pitch=256, align=1) == model.PUSH_PITCH
     assert code(curve=1, pedestal=100) == model.PUSH_PEDESTAL
-    assert code(curve=1, denoise=1, pedestal=100) == model.PUSH_FEATURE
+    assert code(curve=1, denoise=1, pedestal=100) == model.PUSH_PEDESTAL
+    assert code(curve=1, denoise=1) == model.PUSH_OK
     assert code(curve=1, out_stride=2 * 64) == model.PUSH_OK
     assert code(out_stride=2 * 64) == model.PUSH_ALIGNMENT
     assert code(pedestal=65) == model.PUSH_PEDESTAL
@@ -540,11 +541,11 @@ def scalar_denoise(values, wsum, h, strength, noise_a, noise_b):
                 for dx in (-2, 0, 2):
                     v = at(y + dy, x + dx)
                     d = min(65535, abs(v - u) >> 4)
-                    if (dy, dx) == (0, 0) or 16 * d * d <= h * var:
+                    if (dy, dx) == (0, 0) or 16 * d * d < h * var:
                         count += 1
                         total += v
-            recip = int(Fraction(65536, count) + Fraction(1, 2))
-            mean = (total * recip + 32768) >> 16
+            recip = int(Fraction(1 << 24, count) + Fraction(1, 2))
+            mean = (total * recip + (1 << 23)) >> 24
             s = strength[min(15, int(wsum[y][x]) >> 7)]
             out[y][x] = min(max(u + ((s * (mean - u) + 128) >> 8), 0), (1 << 20) - 1)
     return out
@@ -573,22 +574,22 @@ def test_denoise_against_scalar_loop():
 
 
 def test_denoise_by_hand():
-    # 9 * 7282 exceeds 65536, so a flat field above 16383 rises by one at full strength
+    # the 24-bit reciprocals leave a flat field flat, also near full scale
     flat = np.full((64, 64), 20000)
     wsum = np.zeros((64, 64), dtype=np.int64)
     wsum[:, 32:] = 2048
     table = [255] + [0] * 14 + [128]
     out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
-    assert (out[:, :32] == 20001).all() and (out[:, 32:] == 20001).all()
-    flat[:] = 16000
+    assert (out == 20000).all()
+    flat[:] = (1 << 20) - 100
     out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
-    assert (out == 16000).all()
+    assert (out == (1 << 20) - 100).all()
 
-    # centre 1600 with var 100 + 80: a tap 480 away is included from H 80 on
+    # centre 1600 with var 100 + 80: a tap 480 away is included once H * var exceeds 14400
     image = np.full((64, 64), 1600)
     image[30, 30] = 2080
     table = [255] * 16
-    for h, expected in ((79, 1600), (80, 1653)):
+    for h, expected in ((80, 1600), (81, 1653)):
         out = tcn_denoise.denoise(image, np.zeros((64, 64), np.int64), h, table,
                                   [256] * 4, [80] * 4)
         assert out[28, 28] == expected, (h, out[28, 28])
@@ -615,13 +616,7 @@ def test_denoise_job_hooks():
     desc.frame[2].noise_b = [9, 40, 3, 70]
     raw = [np.clip(rng.normal(900, 40, (70, 66)), 0, 4095).astype(np.int64) for _ in range(3)]
     raw[1][10:20, 10:20] = 4095
-    refused = model.validate(desc) == model.PUSH_FEATURE
-    try:
-        model.DENOISE_REFUSED = False
-        assert model.validate(desc) == model.PUSH_OK
-    finally:
-        model.DENOISE_REFUSED = True
-    assert refused
+    assert model.validate(desc) == model.PUSH_OK
     result = model.run_job(desc, raw, model.MemoryImage())
     total = result.merge.weights.sum(axis=0)
     want = scalar_denoise(result.merge.output.tolist(), total.tolist(), 40, desc.dn_strength,

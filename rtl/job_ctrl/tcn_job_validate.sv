@@ -32,7 +32,6 @@ module tcn_job_validate
   localparam logic [3:0] CodeGain = 4'd6;
   localparam logic [3:0] CodeAlignment = 4'd7;
   localparam logic [3:0] CodePitch = 4'd8;
-  localparam logic [3:0] CodeFeature = 4'd9;
   localparam logic [3:0] CodePedestal = 4'd10;
 
   typedef struct packed {
@@ -41,7 +40,6 @@ module tcn_job_validate
     logic size;
     logic gain;
     logic alignment;
-    logic feature;
     logic pedestal;
   } failures_t;
 
@@ -152,8 +150,6 @@ module tcn_job_validate
         || (desc_i.frame_pitch[7:0] != '0)
         || (desc_i.out_stride[5:0] != '0)
         || (desc_i.out_stride < (desc_i.en.curve ? {9'd0, width, 1'b0} : {8'd0, width, 2'b00}));
-
-    failures.feature = desc_i.en.denoise;
   end
 
   // level sizes and strides
@@ -247,8 +243,6 @@ module tcn_job_validate
       code_o = CodeAlignment;
     end else if (pitch_fail) begin
       code_o = CodePitch;
-    end else if (failures_q.feature) begin
-      code_o = CodeFeature;
     end else if (failures_q.pedestal) begin
       code_o = CodePedestal;
     end else begin

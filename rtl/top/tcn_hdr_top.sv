@@ -125,13 +125,24 @@ module tcn_hdr_top
   logic                    mg_tf_win_ready;
   tcn_win_beat_t           tf_mg_win;
 
+  // merge to denoiser
+  logic                    mg_dn_rect_valid;
+  logic                    dn_mg_rect_ready;
+  tcn_rect_t               mg_dn_rect;
+  logic                    mg_dn_px_valid;
+  logic                    dn_mg_px_ready;
+  tcn_px_beat_t            mg_dn_px;
+  logic                    dn_jc_idle;
+
+  // denoiser to writer
+  logic                    dn_ow_rect_valid;
+  logic                    ow_dn_rect_ready;
+  tcn_rect_t               dn_ow_rect;
+  logic                    dn_ow_px_valid;
+  logic                    ow_dn_px_ready;
+  tcn_px_beat_t            dn_ow_px;
+
   // merge to writer
-  logic                    mg_ow_rect_valid;
-  logic                    ow_mg_rect_ready;
-  tcn_rect_t               mg_ow_rect;
-  logic                    mg_ow_px_valid;
-  logic                    ow_mg_px_ready;
-  tcn_px_beat_t            mg_ow_px;
   logic                    mg_ow_stats_valid;
   logic                    ow_mg_stats_ready;
   tcn_stats_t              mg_ow_stats;
@@ -166,7 +177,7 @@ module tcn_hdr_top
     .ow_jc_done_i         (ow_jc_done),
     .ow_jc_idle_i         (ow_jc_idle),
     .tf_jc_idle_i         (tf_jc_idle),
-    .mg_jc_idle_i         (mg_jc_idle),
+    .mg_jc_idle_i         (mg_jc_idle && dn_jc_idle),
     .tf_jc_err_valid_i    (tf_jc_err_valid),
     .tf_jc_err_i          (tf_jc_err),
     .tf_jc_proto_err_i    (tf_jc_proto_err),
@@ -282,15 +293,36 @@ module tcn_hdr_top
     .tf_mg_win_valid_i   (tf_mg_win_valid),
     .mg_tf_win_ready_o   (mg_tf_win_ready),
     .tf_mg_win_i         (tf_mg_win),
-    .mg_dn_rect_valid_o  (mg_ow_rect_valid),
-    .dn_mg_rect_ready_i  (ow_mg_rect_ready),
-    .mg_dn_rect_o        (mg_ow_rect),
-    .mg_dn_px_valid_o    (mg_ow_px_valid),
-    .dn_mg_px_ready_i    (ow_mg_px_ready),
-    .mg_dn_px_o          (mg_ow_px),
+    .mg_dn_rect_valid_o  (mg_dn_rect_valid),
+    .dn_mg_rect_ready_i  (dn_mg_rect_ready),
+    .mg_dn_rect_o        (mg_dn_rect),
+    .mg_dn_px_valid_o    (mg_dn_px_valid),
+    .dn_mg_px_ready_i    (dn_mg_px_ready),
+    .mg_dn_px_o          (mg_dn_px),
     .mg_ow_stats_valid_o (mg_ow_stats_valid),
     .ow_mg_stats_ready_i (ow_mg_stats_ready),
     .mg_ow_stats_o       (mg_ow_stats)
+  );
+
+  tcn_denoise u_denoise (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .jc_mg_start_i      (jc_mg_start),
+    .jc_mg_job_i        (jc_mg_job),
+    .jc_all_flush_i     (jc_all_flush),
+    .dn_jc_idle_o       (dn_jc_idle),
+    .mg_dn_rect_valid_i (mg_dn_rect_valid),
+    .dn_mg_rect_ready_o (dn_mg_rect_ready),
+    .mg_dn_rect_i       (mg_dn_rect),
+    .mg_dn_px_valid_i   (mg_dn_px_valid),
+    .dn_mg_px_ready_o   (dn_mg_px_ready),
+    .mg_dn_px_i         (mg_dn_px),
+    .dn_ow_rect_valid_o (dn_ow_rect_valid),
+    .ow_dn_rect_ready_i (ow_dn_rect_ready),
+    .dn_ow_rect_o       (dn_ow_rect),
+    .dn_ow_px_valid_o   (dn_ow_px_valid),
+    .ow_dn_px_ready_i   (ow_dn_px_ready),
+    .dn_ow_px_o         (dn_ow_px)
   );
 
   tcn_out_write u_out_write (
@@ -318,12 +350,12 @@ module tcn_hdr_top
     .in_ow_dat_valid_i   (in_ow_dat_valid),
     .ow_in_dat_ready_o   (ow_in_dat_ready),
     .in_ow_dat_i         (in_ow_dat),
-    .dn_ow_rect_valid_i  (mg_ow_rect_valid),
-    .ow_dn_rect_ready_o  (ow_mg_rect_ready),
-    .dn_ow_rect_i        (mg_ow_rect),
-    .dn_ow_px_valid_i    (mg_ow_px_valid),
-    .ow_dn_px_ready_o    (ow_mg_px_ready),
-    .dn_ow_px_i          (mg_ow_px),
+    .dn_ow_rect_valid_i  (dn_ow_rect_valid),
+    .ow_dn_rect_ready_o  (ow_dn_rect_ready),
+    .dn_ow_rect_i        (dn_ow_rect),
+    .dn_ow_px_valid_i    (dn_ow_px_valid),
+    .ow_dn_px_ready_o    (ow_dn_px_ready),
+    .dn_ow_px_i          (dn_ow_px),
     .mg_ow_stats_valid_i (mg_ow_stats_valid),
     .ow_mg_stats_ready_o (ow_mg_stats_ready),
     .mg_ow_stats_i       (mg_ow_stats),

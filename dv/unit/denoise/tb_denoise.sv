@@ -70,7 +70,8 @@ module tb_denoise;
   endfunction
 
   function automatic void reference(tcn_desc_t desc);
-    longint unsigned recip[10] = '{0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282};
+    longint unsigned recip[10] = '{0, 16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745,
+                                   2097152, 1864135};
     for (int y = 0; y < int'(height); y++) begin
       for (int x = 0; x < int'(width); x++) begin
         longint centre = value[y][x];
@@ -93,20 +94,20 @@ module tb_denoise;
             longint other;
             longint distance;
             if (dy == 0 && dx == 0) continue;
-            other = value[mirror(y + dy, height)][mirror(x + dx, width)];
+            other = value[mirror(y+dy, height)][mirror(x+dx, width)];
             distance = (other > centre ? other - centre : centre - other) >> 4;
             if (distance > 65535) distance = 65535;
-            if (16 * distance * distance <= longint'(desc.denoise_h) * variance) begin
+            if (16 * distance * distance < longint'(desc.denoise_h) * variance) begin
               sum += other;
               count++;
             end
           end
         end
-        mean = (sum * longint'(recip[count]) + 32768) >>> 16;
+        mean  = (sum * longint'(recip[count]) + (64'd1 << 23)) >>> 24;
         index = wsum[y][x] >> 7;
         if (index > 15) index = 15;
         strength = desc.denoise_strength[index];
-        result = centre + ((strength * (mean - centre) + 128) >>> 8);
+        result   = centre + ((strength * (mean - centre) + 128) >>> 8);
         if (result < 0) result = 0;
         if (result > OutMax) result = OutMax;
         expected[y][x] = int'(result);
@@ -181,15 +182,17 @@ module tb_denoise;
         rect_in_valid = 1'b0;
         for (int r = 0; r < tile_height; r++) begin
           for (int c = 0; c < tile_width; c += 2) begin
-            while ($urandom_range(0, 99) < in_gap) begin
+            while ($urandom_range(
+                0, 99
+            ) < in_gap) begin
               @(negedge clk);
               px_in_valid = 1'b0;
             end
             @(negedge clk);
             px_in_valid = 1'b1;
             for (int l = 0; l < 2; l++) begin
-              px_in.px[l] = OUT_W'(value[TILE * k + r][TILE * j + c + l]);
-              px_in.wsum[l] = WSUM_W'(wsum[TILE * k + r][TILE * j + c + l]);
+              px_in.px[l]   = OUT_W'(value[TILE*k+r][TILE*j+c+l]);
+              px_in.wsum[l] = WSUM_W'(wsum[TILE*k+r][TILE*j+c+l]);
             end
             px_in.last = (r == tile_height - 1) && (c == tile_width - 2);
             #0.5;
@@ -237,7 +240,7 @@ module tb_denoise;
       end
       if (denoise && (rect.width > 40 || rect.height > 36 || rect.x % 8 != 0)) begin
         $display("ERROR: rectangle %0dx%0d at x %0d is outside the writer's limits", rect.width,
-               rect.height, rect.x);
+                 rect.height, rect.x);
         errors++;
       end
       next_x = rect.x + rect.width;
@@ -248,7 +251,9 @@ module tb_denoise;
       end
       for (int r = 0; r < int'(rect.height); r++) begin
         for (int c = 0; c < int'(rect.width); c += 2) begin
-          while ($urandom_range(0, 99) < out_gap) begin
+          while ($urandom_range(
+              0, 99
+          ) < out_gap) begin
             @(negedge clk);
             px_out_ready = 1'b0;
           end
@@ -262,8 +267,8 @@ module tb_denoise;
           beat = px_out;
           @(posedge clk);
           if (beat.last != ((r == int'(rect.height) - 1) && (c == int'(rect.width) - 2))) begin
-            $display("ERROR: last flag wrong at row %0d pair %0d of rectangle %0d,%0d", r, c, rect.x,
-                   rect.y);
+            $display("ERROR: last flag wrong at row %0d pair %0d of rectangle %0d,%0d", r, c,
+                     rect.x, rect.y);
             errors++;
           end
           for (int l = 0; l < 2; l++) begin
@@ -275,7 +280,7 @@ module tb_denoise;
             if (beat.px[l] != OUT_W'(want)) begin
               if (errors < 20) begin
                 $display("ERROR: pixel %0d,%0d is %0d, expected %0d (input %0d)", x, y, beat.px[l],
-                       want, value[y][x]);
+                         want, value[y][x]);
               end
               errors++;
             end
@@ -299,7 +304,7 @@ module tb_denoise;
   task automatic run_job(int unsigned job_width, int unsigned job_height, bit denoise,
                          int unsigned seed);
     tcn_desc_t desc;
-    width = job_width;
+    width  = job_width;
     height = job_height;
     make_frame(seed);
     desc = make_desc(denoise);
@@ -325,7 +330,7 @@ module tb_denoise;
 
   // a flush in the middle of a job returns the unit to its reset state
   task automatic flushed_job();
-    width = 96;
+    width  = 96;
     height = 64;
     make_frame(77);
     @(negedge clk);
@@ -432,7 +437,8 @@ module tb_denoise;
     $display("fill %0d body %0d filled %0d scan %0d carry %0d inflight %0d rect %0d,%0d px %0d/%0d",
              dut.fill_active_q, dut.body_pending_q, dut.filled_q, dut.scan_active, dut.carry_busy,
              dut.in_flight_q, dut.rect_valid, rect_out_ready, dut.out_valid, px_out_ready);
-    $display("count %0d issue %0d gate %0d valid %b taps %0d", dut.out_count, dut.issue, dut.gate_enable, dut.g_lanes[0].u_filter.valid_q, dut.taps_valid);
+    $display("count %0d issue %0d gate %0d valid %b taps %0d", dut.out_count, dut.issue,
+             dut.gate_enable, dut.g_lanes[0].u_filter.valid_q, dut.taps_valid);
     $finish;
   end
 
