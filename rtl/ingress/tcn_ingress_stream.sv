@@ -69,6 +69,8 @@ module tcn_ingress_stream
   logic           [ TIMEOUT_W-1:0]            idle_q;
   logic           [ TIMEOUT_W-1:0]            idle_d;
   logic           [AXI_ADDR_W-1:0]            next_base_q;
+  logic           [AXI_ADDR_W-1:0]            base_after_first;
+  logic           [AXI_ADDR_W-1:0]            base_after_next;
   tcn_in_events_t                             events_q;
 
   // the descriptor also carries merge settings that ingress does not use
@@ -389,11 +391,15 @@ module tcn_ingress_stream
     end
   end
 
+  // both possible next bases come from flops, so the stream only steers the mux
+  assign base_after_first = desc.in_base + AXI_ADDR_W'(desc.frame_pitch);
+  assign base_after_next  = next_base_q + AXI_ADDR_W'(desc.frame_pitch);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_base_q <= '0;
     end else if (frame_push_o) begin
-      next_base_q <= region_base + AXI_ADDR_W'(desc.frame_pitch);
+      next_base_q <= (take_index == '0) ? base_after_first : base_after_next;
     end
   end
 

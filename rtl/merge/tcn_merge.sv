@@ -36,7 +36,6 @@ module tcn_merge
   tcn_desc_t desc_q;
   logic configure_q;
   logic [FRAME_W-1:0] best_frame_q;
-  logic [FRAME_W-1:0] best_frame;
   logic burst;
 
   always_ff @(posedge clk_i) begin
@@ -53,19 +52,38 @@ module tcn_merge
     end
   end
 
-  // fallback frame has the largest gain, ties go to the reference, then the lower index
-  always_comb begin
-    best_frame = desc_q.ref_index;
-    for (int f = 0; f < MAX_FRAMES; f++) begin
-      if ((f < int'(desc_q.frames)) && (desc_q.frame[f].gain > desc_q.frame[best_frame].gain)) begin
-        best_frame = FRAME_W'(f);
+  // fallback frame has the largest gain, ties go to the reference, then the lower index.
+  // one frame is compared per cycle after the start, which ends long before the first pass.
+  logic [FRAME_W-1:0] scan_frame_q;
+  logic scan_active_q;
+  logic scan_better;
+
+  assign scan_better = ({1'b0, scan_frame_q} < desc_q.frames) &&
+                       (desc_q.frame[scan_frame_q].gain > desc_q.frame[best_frame_q].gain);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_active_q <= 1'b0;
+      scan_frame_q  <= '0;
+    end else if (flush) begin
+      scan_active_q <= 1'b0;
+      scan_frame_q  <= '0;
+    end else if (configure_q) begin
+      scan_active_q <= 1'b1;
+      scan_frame_q  <= '0;
+    end else if (scan_active_q) begin
+      scan_frame_q <= scan_frame_q + 1'b1;
+      if (scan_frame_q == FRAME_W'(MAX_FRAMES - 1)) begin
+        scan_active_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (configure_q) begin
-      best_frame_q <= best_frame;
+      best_frame_q <= desc_q.ref_index;
+    end else if (scan_active_q && scan_better) begin
+      best_frame_q <= scan_frame_q;
     end
   end
 
