@@ -71,3 +71,6 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+# synthesis and timing of the full design, outside the per-landing CI
+include syn/synth.mk

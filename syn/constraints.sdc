@@ -1,0 +1,24 @@
+current_design tcn_hdr_top
+
+# picoseconds, as in the ASAP7 libraries
+set clk_name clk
+set clk_port_name clk_i
+set clk_period 2600
+
+create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
+
+# interface budget
+set io_max_delay [expr {0.3 * $clk_period}]
+set io_min_delay [expr {0.05 * $clk_period}]
+
+set_input_delay -max $io_max_delay -clock $clk_name [all_inputs -no_clocks]
+set_input_delay -min $io_min_delay -clock $clk_name [all_inputs -no_clocks]
+set_output_delay -max $io_max_delay -clock $clk_name [all_outputs]
+set_output_delay -min $io_min_delay -clock $clk_name [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# The reset net has no buffer tree until placement, and its recovery and removal checks
+# belong to the reset synchronizer outside the block, so rst_ni is left out of timing.
+set_false_path -from [get_ports rst_ni]
