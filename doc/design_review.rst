@@ -5,7 +5,6 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
-A row whose test does not exist yet is marked open.
 
 .. list-table::
    :header-rows: 1
@@ -23,8 +22,7 @@ A row whose test does not exist yet is marked open.
      - high
      - Refinement is +/-2 at G2 and G1, the smallest radius that tiles the
        coarser grid.
-     - open: alignment is not built; global shifts of 4, 12, 16, 20 and 124
-       and per-region shifts are in the test plan
+     - ``align_global`` (shifts of 4, 12, 16, 20 and 124), ``align_regions``
    * - 2
      - Two-exposure video where a late push or a dropped frame makes a job
        pair S with the next L, and every later job stays swapped.
@@ -40,15 +38,14 @@ A row whose test does not exist yet is marked open.
      - high
      - A halt empties the queue at once and refuses pushes until software
        has cleared the cause.
-     - open: halt tests come with the error work
+     - ``error_read_slverr``, ``error_read_decerr``, ``abort_reads``
    * - 4
      - A reset with bursts outstanding; stale R and B responses from the
        interconnect are taken as new data and counts.
      - high
      - The reset must come with the interconnect's. A response for an ID
        that is not outstanding is discarded and counted as a protocol error.
-     - open: mid-traffic reset and stray response tests come with the error
-       work
+     - ``reset_mid_traffic``, ``stray_responses``
    * - 5
      - Weight sums of 513 and 514 with every contribution at 60,000: table
        plus Newton step is 3.7 LSB low.
@@ -71,15 +68,15 @@ A row whose test does not exist yet is marked open.
      - medium
      - Pixels at the ceiling in either frame are left out of the SAD, and a
        block with under a quarter counted takes its neighbour's vector.
-     - open: alignment is not built; the bracket scene is in the test plan
+     - ``align_bracket_clip``
    * - 8
      - The 2-pixel halo makes a 48-byte row cost four beats, so whole-window
        reuse reaches 1.21 to 1.24 of the ideal byte count.
      - high
      - Reads are whole beats, reuse keeps each row's partly used beat, and
        two tiles of columns are read per row burst where the vector allows.
-     - ``throughput`` byte count; aligned and video byte counts are
-       open until alignment lands
+     - byte counts of ``throughput``, ``throughput_aligned``,
+       ``align_burst8`` and ``align_video``
    * - 9
      - Leaving clipped pixels out of a SAD sum favours a candidate that
        overlaps a lamp, because fewer pixels count. The vector ends 128
@@ -88,7 +85,7 @@ A row whose test does not exist yet is marked open.
      - Candidates are compared by mean difference (each SAD multiplied by
        the other candidate's count), and a candidate with under a quarter of
        its pixels counted is rejected.
-     - open: rule in the specification, case in the test plan
+     - ``align_lamp``
    * - 10
      - An eight-frame burst whose last frame is one line short hangs,
        because no later start of frame ever ends it.
@@ -123,4 +120,4 @@ A row whose test does not exist yet is marked open.
      - medium
      - The estimator keeps the left neighbour's vector unless another
        candidate is better by a noise margin.
-     - open: rule in the specification, case in the test plan
+     - ``align_flat_margin``

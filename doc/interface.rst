@@ -382,10 +382,10 @@ job can be pushed again with a few fields changed. Their reset value is zero.
      - 23:0 ``LINE_TIMEOUT`` in cycles, 0 disables
    * - 0x11C
      - ``DESC_DENOISE``
-     - 7:0 ``H`` (reserved for the denoiser)
+     - 7:0 ``H``, the denoiser's include threshold (unsigned Q4.4)
    * - 0x120 to 0x12C
      - ``DESC_DN_STRENGTH0..3``
-     - four 8-bit strength entries each (reserved for the denoiser)
+     - strength entries ``4 i`` to ``4 i + 3`` of register ``i``, entry ``4 i + k`` in byte ``k`` (unsigned Q0.8)
    * - 0x130
      - ``DESC_IN_BASE_LO``
      - input buffer base, bits 31:0
@@ -521,7 +521,7 @@ are checked.
      - ``FRAME_PITCH`` is below the frame region size
    * - 9
      - ``FEATURE``
-     - ``DENOISE`` is set; this release does not implement it
+     - reserved, never returned
    * - 10
      - ``PEDESTAL``
      - ``PEDESTAL`` is above a black level
@@ -792,6 +792,56 @@ most 2048. The output is
 A 12-bit input at gain 1.0 with every other frame rejected therefore returns
 ``16 * (s - PEDESTAL)``, clamped at zero.
 
+Spatial denoiser
+~~~~~~~~~~~~~~~~
+
+With ``DENOISE`` set, each normalized value ``u`` (20 bits) is filtered before
+the curve. The filter also reads the pixel's weight sum ``W``. Its taps are
+the pixel at ``(x, y)`` and its eight same-color neighbors at offsets ``dx``
+and ``dy`` of -2, 0 and +2. A tap outside the frame is mirrored about the edge
+pixel, so a column ``x < 0`` reads ``-x`` and ``x >= WIDTH`` reads
+``2 (WIDTH - 1) - x``, and likewise for rows. This keeps the color.
+
+``A`` and ``B`` are the reference frame's ``FRAME_NOISE`` values for the
+center's channel, and ``H`` is ``DESC_DENOISE.H``. With ``>>`` a floor shift:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Quantity
+     - Definition
+   * - ``cv``
+     - ``min(65535, u >> 4)`` for the center
+   * - ``var``
+     - ``max(1, ((A * cv) >> 8) + B)``
+   * - ``d``
+     - ``min(65535, |u_n - u| >> 4)`` for neighbor ``n``
+   * - included
+     - the center, and every neighbor with ``16 * d * d < H * var``, so ``H`` = 0 keeps the center alone
+   * - ``count``, ``sum``
+     - the number of included taps (1 to 9) and the sum of their ``u``
+   * - ``M``
+     - ``(sum * R9[count] + 2^23) >> 24``, with ``R9[k] = round(2^24 / k)``: 16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152, 1864135 for ``count`` = 1 to 9
+   * - ``S``
+     - entry ``min(15, W >> 7)`` of the strength table in ``DESC_DN_STRENGTH0..3``
+   * - output
+     - ``clamp(u + ((S * (M - u) + 128) >> 8), 0, 2^20 - 1)``, with an arithmetic shift of the signed product
+
+Software normally programs strengths that fall as the index rises, so pixels
+that merged with much weight are filtered less. ``W`` is the weight sum of
+`Accumulation and normalization`_, and a pixel with ``W = 0`` uses entry 0.
+
+Because the filter needs pixels below and to the right of each output, the
+denoiser emits one rectangle per merge tile that is shifted up and left of
+the tile. For tile ``(k, j)`` the rectangle covers rows ``32 k - 4`` to
+``32 k + 27`` and columns ``32 j - 8`` to ``32 j + 23``. The first tile row
+and column start at 0 instead, and the last tile row and column extend to the
+frame edge. The rectangles cover the frame exactly once in raster order, each
+is at most 40 x 36 pixels and its first column is a multiple of 8. Without
+``DENOISE`` the tiles are written unshifted and the denoiser's registers do not
+load.
+
 Output curve
 ~~~~~~~~~~~~
 
@@ -828,10 +878,12 @@ Output order
 ~~~~~~~~~~~~
 
 Output and statistics of a job are written tile by tile in raster order, each
-tile once. A tile's rows are written top to bottom, each row as one or more
-bursts, split at 16 beats and at 4 KB boundaries. A row whose byte length is
+tile once. With ``DENOISE`` set the output of a tile is its shifted rectangle
+(see `Spatial denoiser`_). A tile's rows are written top to bottom, each
+row as one or more bursts, split at 16 beats and at 4 KB boundaries. A row whose byte length is
 not a multiple of 16 ends with a partly strobed beat. The statistics record of
-a tile is issued after that tile's output rows.
+a tile is issued after that tile's output rows, or after its rectangle with
+``DENOISE`` set.
 
 Writes of ingress and of the merge share the write master. At burst
 granularity ingress goes first, then output, then statistics.

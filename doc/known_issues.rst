@@ -4,8 +4,8 @@ Known issues
 Each entry is a missing feature, a missed or unmeasured target, a failing
 test, or a weakness found by a test, a review or by reasoning.
 
-Features not built
-------------------
+Features not complete
+---------------------
 
 .. list-table::
    :header-rows: 1
@@ -13,21 +13,20 @@ Features not built
 
    * - Item
      - State
-   * - Alignment
-     - The motion estimator is not built. A push with ``ALIGN`` set is
-       refused with code 9 and every window is taken at displacement zero.
-   * - Spatial denoiser
-     - Not built. A push with ``DENOISE`` set is refused with code 9.
-   * - Output curve
-     - Not built. A push with ``CURVE`` set is refused with code 9.
    * - Clock gating and power
-     - Only the ingress datapath sits behind a clock gate. The other units
-       are not gated, and the idle-gap power target has not been measured.
-   * - Formal proofs, coverage
-     - Not run yet.
+     - Only the ingress datapath and the denoiser sit behind clock gates.
+       The other units are not gated, the queue entries and curve banks are
+       flop banks without a write-only gate, and ``make power`` does not
+       exist. The idle-gap target has not been measured.
+   * - Coverage
+     - Line, branch and cover-point coverage has not been collected.
+   * - Estimator idle
+     - The estimator reports idle, but the job controller does not wait for
+       it in a halt. It issues reads only through the fetcher, whose idle the
+       halt does wait for.
 
-Targets not measured
---------------------
+Targets missed or not measured
+------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -36,14 +35,36 @@ Targets not measured
    * - Target
      - State
    * - Timing at 2.60 ns on ASAP7
-     - Synthesis has not been run. Several merge and normalizer stages hold
-       a multiply somewhat wider than 16 x 16 (20 x 13, 8 x 25, 12 x 21 and
-       20 x 16 bits), and the fetcher's burst address and page split and its
-       36:1 column select are the paths most likely to need another stage.
-   * - AXI bytes of aligned, video and eight-frame jobs
-     - Measured only with alignment off (``throughput``).
+     - The first synthesis (``make synth``, before the denoiser landed)
+       failed setup by 252 ps on 12 endpoints: a 40-bit frame-base add
+       behind the stream's exposure index in ingress, and the merge's
+       fallback-frame search over eight gains. Both paths were then
+       restructured. Timing was measured before placement with ideal
+       clocks, and hold was not checked.
+   * - Size
+     - The first synthesis gave about 846,000 cells with 138,000 flops,
+       86,000 of them in the merge (its banked window buffers are flops by
+       design, each bank being under 4,096 bits). The job queue entries and
+       two ingress FIFOs are flop arrays above the flow's 4,096-bit memory
+       limit, which ``syn/config.mk`` raises to 8,192 bits.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top/throughput_aligned``
+     - On this 1024 x 768 scene the estimator locks G3 on an alias of the
+       periodic test texture, and 220 of 2,139 compared tiles get a vector
+       other than the scene's motion. The design matches the reference
+       model bit for bit, so the search rule itself is at fault. The merge
+       rate, the byte count and the float bound of the case pass.
 
 Weaknesses
 ----------
@@ -54,16 +75,29 @@ Weaknesses
 
    * - Weakness
      - Detail
-   * - Defects on the outer two rows and columns
-     - The reflection by two at the frame edge makes a pixel in the outer
-       two rows or columns count itself among its neighbours, so an isolated
-       defect there is never replaced.
+   * - Coarse search
+     - When the G3 vector is off by more than half a G3 pixel, the +/-2
+       search at G2 cannot reach the true motion. Periodic texture can make
+       G3 lock on an alias (see the failing test above).
+   * - Flat tiles
+     - The left tile's vector is kept only while it lies in the window
+       around the new prediction, and the prediction changes every two
+       tiles, so noisy flat tiles share a vector only within a G2 block.
+       With ``MARGIN`` above a tile's texture contrast, one wrong vector can
+       carry along a row.
    * - Fetch row store size
      - The fetcher's row store is 295 kbit of 1R1W RAM, about twice the
        planned size, and maps to many small register-file macros on ASAP7.
-   * - Estimator port
+   * - Estimator read port
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.
+   * - Denoiser rate
+     - A last-column rectangle up to 40 pixels wide takes up to 640 cycles
+       against the merge's 512 per tile for two frames, so the merge may
+       stall briefly. No top-level rate case runs with the denoiser on.
+   * - Curve banks
+     - The two banks are 7,196 reset flops with 129:1 read multiplexers,
+       where a RAM would be smaller.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. No test reaches that state.

@@ -14,7 +14,7 @@ sizes live in ``tcn_pkg``.
    APB <--> tcn_job_ctrl --(job, start, halt, flush)---------> tcn_out_write --> AW/W/B
    irq <--'        ^                                                ^   ^
                    | done, pending, errors                          |   | stats
-   AR/R <--> tcn_tile_fetch --(tile, windows)--> tcn_merge --(rect, pixels)
+   AR/R <--> tcn_tile_fetch --(tile, windows)--> tcn_merge --(rect, pixels)--> tcn_denoise
                    ^
                    +-- estimator ports (vectors and pyramid reads)
 
@@ -35,6 +35,8 @@ Units
      - Tile sequencing, the AXI read master with its ID pool and reorder buffer, beat-granular reuse of window rows, edge replication, and window delivery to the merge. It also serves the estimator's reads.
    * - ``tcn_merge``
      - Window buffers, exposure scaling, the 3x3 difference, the noise-model weight, clip rules, the double-buffered accumulator, the normalizer and the tile statistics.
+   * - ``tcn_denoise``
+     - The spatial denoiser with its row and column carries, window assembly with edge mirrors, the filter pipeline and the shifted output rectangles. A job without ``DENOISE`` passes the merge's channels through with the unit's clock gated.
    * - ``tcn_out_write``
      - The AXI write master with its ID pool, arbitration between ingress, output and statistics, output packing, and per-job write accounting.
 
@@ -103,10 +105,58 @@ Merge to writer
 For every tile the merge sends a ``tcn_rect_t`` (``x = 32 * col``,
 ``y = 32 * row``, the tile's width and height, ``last`` on the job's last
 tile) and then the tile's pixels in raster order, two per beat, with
-``last`` on the rectangle's final beat. The denoiser will sit on this path
-and send rectangles of up to 40 x 36 with ``x`` a multiple of 8, so the
-writer accepts any such rectangle. With ``STATS`` set the merge sends one
-``tcn_stats_t`` per tile, after the tile's rectangle header.
+``last`` on the rectangle's final beat. With ``STATS`` set the merge sends one
+``tcn_stats_t`` per tile, after the tile's rectangle header, directly to the
+writer. The writer accepts any rectangle of up to 40 x 36 with ``x`` a
+multiple of 8 and issues a tile's record only after a rectangle has been
+written for it.
+
+``tcn_denoise`` sits between the merge and the writer. Without ``DENOISE`` it
+connects the merge's rectangle and pixel channels to the writer
+combinationally and its clock gate stays closed. With ``DENOISE`` it takes one
+tile and emits that tile's shifted rectangle on the same channel types.
+
+The denoiser gathers the input of a rectangle in a local window of 38 rows by
+42 columns, whose row 0 and column 0 are frame row ``32 k - 6`` and column
+``32 j - 10``. Four stores hold it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 14 40
+
+   * - Store
+     - Part of the window
+     - Buffers
+     - Written from
+   * - body
+     - rows 6 to 37, columns 10 to 41
+     - 2
+     - the merge tile
+   * - top
+     - rows 0 to 5, columns 10 to 41
+     - 2
+     - the row carry, replayed when the tile header is taken
+   * - left
+     - rows 6 to 37, columns 0 to 9
+     - 3
+     - the previous tile's columns 22 to 31
+   * - corner
+     - rows 0 to 5, columns 0 to 9
+     - 3
+     - the previous tile's replayed row carry
+
+The row carry holds the last six rows of the previous tile row across the
+frame width (``6 x 4096`` words of two pixels with their weight sums, 1.57
+Mbit at 8192 pixels). A tile's rows 26 to 31 overwrite the words that its own
+replay has just read, so intake of those rows waits until the replay has
+finished. Each store is split into 8 row banks and 4 pair banks, so the three
+rows and three pixel pairs that one output pair needs are read in one cycle.
+
+One tile is received while the previous rectangle is scanned, at one pair of
+output pixels per cycle. Scan reads are issued only while the 32-beat output
+FIFO has room for every read in flight, so the filter pipeline never stalls.
+A rectangle's scan takes ``width * height / 2`` cycles, which averages to the
+merge's 512 cycles per tile along a tile row.
 
 Estimator ports
 ---------------

@@ -35,8 +35,9 @@ RTL.
        sums, non-positive sums and the zero weight sum.
    * - ``model/self_test``
      - The model's normalization against exact fractions, the three
-       invariants, and the vectorized merge and pyramid against per-pixel
-       loops.
+       invariants, the vectorized merge, pyramid and denoiser against
+       per-pixel loops, and the denoiser's output rectangles covering the
+       frame once.
    * - ``dv/model/tcn_align.py``
      - Run directly, the vectorized estimator against a per-candidate loop on
        four sizes with highlights and margins, and the displaced windows
@@ -86,9 +87,11 @@ every byte written with the model's memory image.
      - Short and long lines, too few and too many lines, a start of frame
        inside a line, and the line timeout in the last frame.
    * - ``refusals``
-     - Every refusal code, a full queue, and a push while halted.
+     - Every refusal code but the reserved code 9, a full queue, and a push
+       while halted.
    * - ``feature_refused``
-     - Alignment and denoiser refused, also together with the curve.
+     - ``ALIGN`` refused without room for the pyramid, a bad pedestal
+       refused with the curve, and the denoiser fields alone accepted.
    * - ``curve_output``
      - A non-monotonic random curve with steep ends and an identity-like
        curve, 2-pixel last tiles with partly strobed 16-bit rows, junk in
@@ -134,6 +137,28 @@ every byte written with the model's memory image.
    * - ``align_rate``
      - A four-frame 512 x 384 aligned job with 80-cycle latency: merge rate
        and AXI bytes.
+   * - ``denoise_bayer_phases``
+     - Noisy bursts of 2 to 8 frames in all four Bayer phases at 98 x 70,
+       66 x 130, 130 x 66 and 66 x 66, so that rectangles cross tile borders
+       and taps are mirrored at every edge, with per-channel reference noise
+       and falling strength tables read at every index that a weight sum
+       reaches (0 and 2 to 15).
+   * - ``denoise_video_curve``
+     - Two- and three-frame video with the denoiser and the curve, on a
+       random and an identity-like bank.
+   * - ``denoise_h_zero``
+     - ``H`` of 0 at full strength. Only taps within 15 of the centre are
+       averaged, so no output moves by more than 18 from the merge.
+   * - ``denoise_strong``
+     - ``H`` and strength of 255 on a flat burst, which must gain at least
+       6 dB of PSNR, and on a bright flat bracket near full scale.
+   * - ``denoise_statistics``
+     - A five-frame bracket with highlights, a rejected region and
+       statistics under write backpressure, then a job without the denoiser
+       and a narrower one with it. The records are those of the merge.
+   * - ``denoise_abort``
+     - ``CTRL.ABORT`` while a denoised job writes its rectangles, then a
+       denoised job of another size after the cause is cleared.
 
    * - ``error_read_slverr``
      - SLVERR on a read with sixteen reads outstanding, pushes refused during
@@ -191,7 +216,6 @@ Planned
 
 These tests wait for the parts they cover:
 
-* denoiser: edges in all four phases, tile borders, and a checker that no
-  flop of a bypassed unit toggles;
+* a checker that no flop of a bypassed unit toggles;
 * formal proofs of the AXI, queue, shadow and tile-order properties;
 * coverage and the power measurement.

@@ -1,0 +1,91 @@
+# Tacna-HDR
+
+Tacna-HDR is a multi-frame raw merge engine for a camera subsystem. It takes
+bursts of two to eight 12-bit Bayer frames from an AXI4-Stream port, stores
+them in memory with a gray pyramid, aligns them by coarse-to-fine block
+matching, and merges them tile by tile with noise-adaptive per-pixel weights
+into one 20-bit linear frame. An edge-preserving denoiser and a 14-bit output
+curve can follow. The result and per-tile statistics are written over AXI4.
+Software drives the block through APB registers and a four-entry job queue.
+The RTL is hand-written SystemVerilog for one clock near 384 MHz on ASAP7.
+
+```
+ s_axis ──> tcn_ingress ──(raw and pyramid bursts)──────────────────┐
+               ^                                                    v
+ APB <──> tcn_job_ctrl ──(job, start, halt, flush)──────────> tcn_out_write ──> AXI AW/W/B
+ irq <──┘      ^ done, pending, errors                         ^         ^
+               │                                               │ rects   │ stats
+ AXI AR/R <──> tcn_tile_fetch ──(tiles, windows)──> tcn_merge ──> tcn_denoise
+                 ^    │ pyramid reads
+   vectors       │    v
+               tcn_motion_est
+```
+
+## Features
+
+- Video, burst and bracket jobs with the reference frame, exposure gains
+  (Q4.8), black levels, pedestal, clip level, Bayer phase and noise model
+  chosen per job, validated at push and queued four deep. Ingest of one job
+  overlaps the merge of the previous one.
+- Ingest at two pixels per clock with exposure matching on TUSER, stream
+  fault handling with padding and a line timeout, isolated-defect
+  replacement, black level with a pedestal, 12-bit packing, and the
+  three-level gray pyramid in the same pass.
+- Coarse-to-fine motion estimation on the pyramid with a 16-lane SAD array,
+  mean-difference comparison that ignores clipped pixels, and a noise margin
+  that keeps flat tiles on one vector.
+- Tile fetch with sixteen outstanding read IDs, a reorder buffer,
+  same-color edge replication and beat-granular row reuse.
+- The merge with exposure scaling, the 3x3 same-color difference, the
+  noise-model weight, clip rules, a double-buffered accumulator and a
+  correctly rounded normalizer.
+- A 5x5 same-color edge-preserving denoiser whose strength falls as the
+  merged weight rises, working across tile borders.
+- A 257-point output curve in two banks, 20-bit or 14-bit output, and
+  per-tile statistics records over a write master with sixteen outstanding
+  IDs.
+- Error capture for SLVERR and DECERR, abort, and a halt that drains every
+  outstanding burst before the interrupt.
+
+What is missing or short of its target is listed in
+[known issues](doc/known_issues.rst).
+
+## Documents
+
+- [Interface specification](doc/interface.rst): ports, registers,
+  descriptor, memory layout, arithmetic, errors and ordering.
+- [Microarchitecture](doc/microarchitecture.rst): units and their channels.
+- [Design review](doc/design_review.rst), [test plan](doc/test_plan.rst) and
+  [known issues](doc/known_issues.rst).
+- [Verification](dv/README.rst): case files and the testbench.
+- Register header for software: `sw/tcn_hdr_regs.h`.
+
+## Building and testing
+
+The flow needs Verilator 5, slang, Yosys with read_slang, eqy, Python 3 with
+NumPy, and OpenROAD-flow-scripts with the ASAP7 platform in `$FLOW_HOME`.
+
+```
+make lint    # Verilator -Wall and slang on the simulation and synthesis builds
+make elab    # Yosys: no latch, combinational loop, undriven or multiply driven net
+make test    # unit testbenches, model self-test and top-level cases
+make mutants # deliberate one-line faults against the tests that should catch them
+```
+
+CI runs `.ci/run`, which calls `make lint elab test` and then `make mutants`.
+
+## Measured results
+
+Figures come from the top-level cases run by `make test`, bit-exact against
+the reference model.
+
+| Figure | Target | Measured | Case |
+|---|---|---|---|
+| Merge input pixels per cycle, four frames, 1024x768, alignment off | >= 1.8 | 2.662 | `throughput` |
+| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 1.997 | `throughput_aligned` |
+| AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.080 (aligned) | `throughput`, `throughput_aligned` |
+| AXI bytes over ideal, aligned eight-frame burst | <= 1.12 | 1.073 | `align_burst8` |
+| AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.050 | `align_video` |
+| Pixels within 1 LSB of the float model | >= 99.9% | 100% | `float_bound`, `psnr`, `throughput` |
+| Largest error against the float model | <= 4 LSB | 0.5 LSB | same |
+| PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
