@@ -15,8 +15,8 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
 # The job queue descriptors (4 x 2002) and two ingress FIFOs (32 x 145, 32 x 143) are flop
-# arrays just above the flow default of 4096 bits. None fits a macro without waste, so they
-# are kept as flops and the limit is raised to the largest of them.
+# arrays above the flow default of 4096 bits. They are kept as flops, and the limit is
+# raised to cover the largest of them.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # macros behind the RAM wrappers
