@@ -134,6 +134,9 @@ every byte written with the model's memory image.
    * - ``align_video``
      - Aligned two- and three-frame video with per-frame gains, and the AXI
        bytes.
+   * - ``align_abort``
+     - ``CTRL.ABORT`` while an aligned job estimates and merges, then an
+       aligned job of another size from a clean estimator.
    * - ``align_rate``
      - A four-frame 512 x 384 aligned job with 80-cycle latency: merge rate
        and AXI bytes.

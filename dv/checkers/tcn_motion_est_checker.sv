@@ -167,3 +167,26 @@ bind tcn_me_search tcn_me_search_checker u_checker (
     .write_bank_i   (write_bank_i),
     .search_bank_i  (search_q.bank)
 );
+
+module tcn_me_reader_checker (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic write_i,
+    input logic done_i
+);
+
+  // a flush leaves no row write or completion behind
+  quiet_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i |=> !write_i && !done_i);
+
+endmodule
+
+bind tcn_me_reader tcn_me_reader_checker u_checker (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .write_i(write_o),
+    .done_i (done_o)
+);
