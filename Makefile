@@ -72,5 +72,8 @@ mutants-draw:
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
+# proofs of the bus, queue and tile-order properties
+include dv/formal/formal.mk
+
 # synthesis and timing of the full design, outside the per-landing CI
 include syn/synth.mk

@@ -34,6 +34,8 @@ module tcn_job_ctrl_checker
 );
 
   localparam int unsigned MaxWaitStates = 16;
+  localparam int unsigned IrqAxiError = 4;
+  localparam int unsigned IrqAborted = 5;
 
   logic       merge_running_q;
   logic [4:0] wait_states_q;
@@ -128,6 +130,28 @@ module tcn_job_ctrl_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) jc_all_flush_o |=> !jc_all_flush_o)
   else $error("flush longer than one cycle");
+
+  // the halt ends at most this many cycles after every unit went idle
+  localparam int unsigned AbortBound = 4;
+
+  logic [2:0] halt_idle_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_idle_cycles_q <= '0;
+    end else if (jc_all_halt_o && in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i) begin
+      halt_idle_cycles_q <= halt_idle_cycles_q + 3'(halt_idle_cycles_q != '1);
+    end else begin
+      halt_idle_cycles_q <= '0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_idle_cycles_q <= 3'(AbortBound))
+  else $error("halt still active %0d cycles after every unit went idle", halt_idle_cycles_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jc_all_flush_o |=> irq_status[IrqAxiError] || irq_status[IrqAborted])
+  else $error("halt finished without raising its cause");
 
   // interrupt
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 irq_o == $past(

@@ -52,6 +52,12 @@ module tcn_out_write_checker
     input logic                  m_axi_bready_o,
 
     // internals
+    input logic [ AXI_ADDR_W-1:0] out_base_q,
+    input logic [           23:0] out_stride_q,
+    input logic                   narrow_q,
+    input logic [ AXI_ADDR_W-1:0] rect_req_addr,
+    input logic [BURST_LEN_W-1:0] rect_req_len,
+    input logic                   complete_valid,
     input logic                   grant_ingress,
     input logic                   grant_output,
     input logic                   grant_stats,
@@ -209,6 +215,17 @@ module tcn_out_write_checker
   assert property (@(posedge clk_i) rst_ni |-> m_axi_bready_o)
   else $error("bready low out of reset");
 
+  // each burst on the bus is retired once, by its own response
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    b_handshake && b_known |=> complete_valid)
+  else $error("response for an outstanding id not retired");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    complete_valid |-> $past(
+      b_handshake && b_known
+  ))
+  else $error("burst retired without a response");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
     b_handshake && !b_known |-> ##2 ow_jc_proto_err_o)
   else $error("stray response not reported");
@@ -316,6 +333,103 @@ module tcn_out_write_checker
     grant_stats |-> rects_granted_q != records_granted_q)
   else $error("statistics record issued ahead of its rows");
 
+  // output bursts walk each rectangle row by row
+  localparam int unsigned RectDepth = 8;
+  localparam int unsigned RectW = $clog2(RectDepth);
+
+  typedef struct packed {
+    logic [WIDTH_W-1:0]    x;
+    logic [HEIGHT_W-1:0]   y;
+    logic [RECT_DIM_W-1:0] width;
+    logic [RECT_DIM_W-1:0] height;
+  } rect_place_t;
+
+  rect_place_t                  rects_q         [RectDepth];
+  logic        [     RectW-1:0] rect_head_q;
+  logic        [     RectW-1:0] rect_tail_q;
+  logic        [       RectW:0] rect_count_q;
+  logic        [RECT_DIM_W-1:0] rect_row_q;
+  logic        [AXI_ADDR_W-1:0] rect_covered_q;
+  rect_place_t                  rect_head;
+  logic        [AXI_ADDR_W-1:0] rect_row_start;
+  logic        [AXI_ADDR_W-1:0] rect_row_stop;
+  logic        [AXI_ADDR_W-1:0] rect_next_byte;
+  logic        [AXI_ADDR_W-1:0] rect_burst_stop;
+  logic                         rect_row_done;
+  logic                         rect_final_row;
+  logic                         rect_handshake;
+
+  assign rect_handshake = dn_ow_rect_valid_i && ow_dn_rect_ready_o;
+  assign rect_head = rects_q[rect_head_q];
+  assign rect_row_start = out_base_q
+                        + (AXI_ADDR_W'(rect_head.y) + AXI_ADDR_W'(rect_row_q)) * AXI_ADDR_W'(out_stride_q)
+                        + (narrow_q ? AXI_ADDR_W'({rect_head.x, 1'b0})
+                                    : AXI_ADDR_W'({rect_head.x, 2'b00}));
+  assign rect_row_stop = rect_row_start + (narrow_q ? AXI_ADDR_W'({rect_head.width, 1'b0})
+                                                    : AXI_ADDR_W'({rect_head.width, 2'b00}));
+  assign rect_next_byte = rect_row_start + rect_covered_q;
+  assign rect_burst_stop = {rect_req_addr[AXI_ADDR_W-1:4], 4'h0}
+                         + AXI_ADDR_W'({rect_req_len, 4'h0}) + AXI_ADDR_W'(BEAT_BYTES);
+  assign rect_row_done = (rect_burst_stop >= rect_row_stop);
+  assign rect_final_row = (rect_row_q == rect_head.height - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rect_head_q    <= '0;
+      rect_tail_q    <= '0;
+      rect_count_q   <= '0;
+      rect_row_q     <= '0;
+      rect_covered_q <= '0;
+    end else if (jc_all_flush_i) begin
+      rect_head_q    <= '0;
+      rect_tail_q    <= '0;
+      rect_count_q   <= '0;
+      rect_row_q     <= '0;
+      rect_covered_q <= '0;
+    end else begin
+      if (rect_handshake) begin
+        rects_q[rect_tail_q] <= '{
+            x: dn_ow_rect_i.x,
+            y: dn_ow_rect_i.y,
+            width: dn_ow_rect_i.width,
+            height: dn_ow_rect_i.height
+        };
+        rect_tail_q <= rect_tail_q + 1'b1;
+      end
+      if (grant_output) begin
+        if (!rect_row_done) begin
+          rect_covered_q <= rect_burst_stop - rect_row_start;
+        end else if (!rect_final_row) begin
+          rect_covered_q <= '0;
+          rect_row_q     <= rect_row_q + 1'b1;
+        end else begin
+          rect_covered_q <= '0;
+          rect_row_q     <= '0;
+          rect_head_q    <= rect_head_q + 1'b1;
+        end
+      end
+      rect_count_q <= rect_count_q + (RectW + 1)'(rect_handshake)
+                    - (RectW + 1)'(grant_output && rect_row_done && rect_final_row);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    rect_handshake |-> 32'(rect_count_q) < RectDepth)
+  else $error("more rectangles in flight than the checker tracks");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    grant_output |-> rect_count_q != '0 &&
+      rect_req_addr == rect_next_byte)
+  else $error("output burst at %010h does not continue row %0d", rect_req_addr, rect_row_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    grant_output |-> rect_burst_stop - AXI_ADDR_W'(BEAT_BYTES) < rect_row_stop)
+  else $error("output burst at %010h runs past its row", rect_req_addr);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    grant_output |-> rect_req_rect_end == (rect_row_done && rect_final_row))
+  else $error("rectangle end flag wrong on row %0d", rect_row_q);
+
   // counters
   for (genvar tag = 0; tag < QUEUE_DEPTH; tag++) begin : gen_pending
     assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
@@ -398,6 +512,12 @@ bind tcn_out_write tcn_out_write_checker u_checker (
     .m_axi_bresp_i        (m_axi_bresp_i),
     .m_axi_bvalid_i       (m_axi_bvalid_i),
     .m_axi_bready_o       (m_axi_bready_o),
+    .out_base_q           (out_base_q),
+    .out_stride_q         (out_stride_q),
+    .narrow_q             (curve_enable_q),
+    .rect_req_addr        (rect_req_addr),
+    .rect_req_len         (rect_req_len),
+    .complete_valid       (complete_valid),
     .grant_ingress        (grant_ingress),
     .grant_output         (grant_output),
     .grant_stats          (grant_stats),

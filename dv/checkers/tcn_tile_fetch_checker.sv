@@ -31,7 +31,9 @@ module tcn_tile_fetch_checker
     input logic                           m_axi_rvalid_i,
     input logic                           m_axi_rready_o,
     input logic          [   AXI_IDS-1:0] id_allocated_i,
-    input logic          [   AXI_IDS-1:0] id_open_i
+    input logic          [   AXI_IDS-1:0] id_open_i,
+    input logic          [  TILE_COL_W:0] tile_cols_i,
+    input logic          [  TILE_ROW_W:0] tile_rows_i
 );
 
   localparam int unsigned EstCountW = 10;
@@ -82,6 +84,39 @@ module tcn_tile_fetch_checker
       est_beats_q <= est_beats_q
                      + ((me_tf_rd_req_valid_i && tf_me_rd_req_ready_o) ? EstCountW'(me_tf_rd_req_i.len) + 1'b1 : '0)
                      - EstCountW'(tf_me_rd_dat_valid_o && me_tf_rd_dat_ready_i);
+    end
+  end
+
+  // tile headers
+  logic                    tile_handshake;
+  logic                    header_seen_q;
+  logic                    header_last_q;
+  logic [TILE_INDEX_W-1:0] header_index_q;
+  logic [  TILE_COL_W-1:0] header_col_q;
+  logic [  TILE_ROW_W-1:0] header_row_q;
+  logic                    final_column;
+  logic                    final_row;
+
+  assign tile_handshake = tf_mg_tile_valid_o && mg_tf_tile_ready_i;
+  assign final_column   = ((TILE_COL_W + 1)'(tf_mg_tile_o.col) == tile_cols_i - 1'b1);
+  assign final_row      = ((TILE_ROW_W + 1)'(tf_mg_tile_o.row) == tile_rows_i - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_seen_q <= 1'b0;
+    end else if (jc_all_flush_i) begin
+      header_seen_q <= 1'b0;
+    end else if (tile_handshake) begin
+      header_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tile_handshake) begin
+      header_last_q  <= tf_mg_tile_o.last;
+      header_index_q <= tf_mg_tile_o.index;
+      header_col_q   <= tf_mg_tile_o.col;
+      header_row_q   <= tf_mg_tile_o.row;
     end
   end
 
@@ -158,6 +193,27 @@ module tcn_tile_fetch_checker
       |-> tf_mg_win_o.px[WIN_PX_PER_BEAT-1:WIN % WIN_PX_PER_BEAT] == '0)
   else $error("window columns 36 to 39 not zero");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    tile_handshake && (!header_seen_q || header_last_q) |->
+      tf_mg_tile_o.col == '0 && tf_mg_tile_o.row == '0 && tf_mg_tile_o.index == '0)
+  else $error("job does not start at tile 0");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+    tile_handshake && header_seen_q && !header_last_q |->
+      tf_mg_tile_o.index == header_index_q + 1'b1 &&
+      ((tf_mg_tile_o.col == header_col_q + 1'b1 && tf_mg_tile_o.row == header_row_q) ||
+       (tf_mg_tile_o.col == '0 && tf_mg_tile_o.row == header_row_q + 1'b1)))
+  else $error("tile %0d,%0d out of raster order", tf_mg_tile_o.col, tf_mg_tile_o.row);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_mg_tile_valid_o |-> tf_mg_tile_o.last == (final_column && final_row))
+  else $error("last flag wrong on tile %0d,%0d", tf_mg_tile_o.col, tf_mg_tile_o.row);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_mg_tile_valid_o |-> (TILE_COL_W + 1)'(tf_mg_tile_o.col) < tile_cols_i &&
+      (TILE_ROW_W + 1)'(tf_mg_tile_o.row) < tile_rows_i)
+  else $error("tile %0d,%0d outside the frame", tf_mg_tile_o.col, tf_mg_tile_o.row);
+
   // estimator channel
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
     tf_me_rd_dat_valid_o && !me_tf_rd_dat_ready_i |=> tf_me_rd_dat_valid_o && $stable(
@@ -202,5 +258,7 @@ bind tcn_tile_fetch tcn_tile_fetch_checker u_checker (
     .m_axi_rvalid_i      (m_axi_rvalid_i),
     .m_axi_rready_o      (m_axi_rready_o),
     .id_allocated_i      (u_axi_rd.allocated_q),
-    .id_open_i           (u_axi_rd.open_q)
+    .id_open_i           (u_axi_rd.open_q),
+    .tile_cols_i         (u_sched.tile_cols_q),
+    .tile_rows_i         (u_sched.tile_rows_q)
 );

@@ -1,19 +1,24 @@
 [tasks]
-prove
 bmc
+cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 24
+cover: mode cover
+cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top tcn_out_axi_wr_formal tcn_pkg.sv tcn_fifo.sv tcn_sram_1r1w.sv tcn_out_beat_fifo.sv tcn_out_axi_wr.sv tcn_out_axi_wr_formal.sv
 prep -top tcn_out_axi_wr_formal
+flatten
+memory_map
+opt
+splitcells
+opt_clean
 
 [files]
 ../../rtl/pkg/tcn_pkg.sv

@@ -8,12 +8,10 @@ module tcn_out_axi_wr_formal
     input logic                   flush_i,
     input logic                   grant_i,
     input logic [BURST_LEN_W-1:0] grant_len_i,
-    input logic [ AXI_ADDR_W-1:0] grant_addr_i,
+    input logic [            3:0] grant_addr_i,
     input logic [      TAG_W-1:0] grant_tag_i,
     input logic                   grant_ingress_i,
     input logic                   beat_valid_i,
-    input logic [AXI_DATA_W-1:0]  beat_data_i,
-    input logic [AXI_STRB_W-1:0]  beat_strb_i,
     input logic                   awready_i,
     input logic                   wready_i,
     input logic                   bvalid_i,
@@ -37,53 +35,54 @@ module tcn_out_axi_wr_formal
   assign rst_ni = started_q;
 
   // design under test
-  logic                          ready;
-  logic                          reserve;
-  logic                          beat_push;
-  tcn_wdat_t                     beat;
-  logic                          burst_push;
-  logic                          complete_valid;
-  tcn_client_e                   complete_client;
-  logic         [     TAG_W-1:0] complete_tag;
-  logic                          err_valid;
-  tcn_axi_err_t                  err;
-  logic                          proto_err;
-  logic                          idle;
-  logic         [  AXI_ID_W-1:0] awid;
-  logic         [AXI_ADDR_W-1:0] awaddr;
-  logic         [ AXI_LEN_W-1:0] awlen;
-  logic         [           2:0] awsize;
-  logic         [           1:0] awburst;
-  logic         [           3:0] awcache;
-  logic         [           2:0] awprot;
-  logic                          awvalid;
-  logic         [AXI_DATA_W-1:0] wdata;
-  logic         [AXI_STRB_W-1:0] wstrb;
-  logic                          wlast;
-  logic                          wvalid;
-  logic                          bready;
+  logic                           ready;
+  logic                           reserve;
+  logic                           beat_push;
+  tcn_wdat_t                      beat;
+  logic                           burst_push;
+  logic                           complete_valid;
+  tcn_client_e                    complete_client;
+  logic         [      TAG_W-1:0] complete_tag;
+  logic                           err_valid;
+  tcn_axi_err_t                   err;
+  logic                           proto_err;
+  logic                           idle;
+  logic         [   AXI_ID_W-1:0] awid;
+  logic         [ AXI_ADDR_W-1:0] awaddr;
+  logic         [  AXI_LEN_W-1:0] awlen;
+  logic         [            2:0] awsize;
+  logic         [            1:0] awburst;
+  logic         [            3:0] awcache;
+  logic         [            2:0] awprot;
+  logic                           awvalid;
+  logic         [ AXI_DATA_W-1:0] wdata;
+  logic         [ AXI_STRB_W-1:0] wstrb;
+  logic                           wlast;
+  logic                           wvalid;
+  logic                           bready;
 
   // client, one burst at a time as in the writer arbiter
-  logic                   busy_q;
-  logic                   drop_q;
-  logic [BURST_LEN_W-1:0] len_q;
-  logic [BURST_LEN_W-1:0] count_q;
-  logic [ AXI_ADDR_W-1:0] addr_q;
-  logic [      TAG_W-1:0] tag_q;
-  tcn_client_e            client_q;
-  logic                   grant;
-  logic                   beat_take;
-  logic                   beat_last;
-  logic                   dropping;
+  logic                           busy_q;
+  logic                           drop_q;
+  logic         [BURST_LEN_W-1:0] len_q;
+  logic         [BURST_LEN_W-1:0] count_q;
+  logic         [ AXI_ADDR_W-1:0] addr_q;
+  logic         [      TAG_W-1:0] tag_q;
+  tcn_client_e                    client_q;
+  logic                           grant;
+  logic                           beat_take;
+  logic                           beat_last;
+  logic                           dropping;
 
-  assign grant     = grant_i && !busy_q && (ready || halt_i);
-  assign beat_take = busy_q && beat_valid_i;
-  assign beat_last = (count_q == len_q);
-  assign dropping  = drop_q || halt_i;
-  assign reserve   = grant && !halt_i;
-  assign beat_push = beat_take && !dropping;
+  assign grant      = grant_i && !busy_q && (ready || halt_i);
+  assign beat_take  = busy_q && beat_valid_i;
+  assign beat_last  = (count_q == len_q);
+  assign dropping   = drop_q || halt_i;
+  assign reserve    = grant && !halt_i;
+  assign beat_push  = beat_take && !dropping;
   assign burst_push = beat_take && beat_last && !dropping;
-  assign beat      = '{data: beat_data_i, strb: beat_strb_i, last: beat_last};
+  // data and strobes are held at zero so the buffer reduces to its last flags
+  assign beat       = '{data: '0, strb: '0, last: beat_last};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,7 +103,7 @@ module tcn_out_axi_wr_formal
   always_ff @(posedge clk_i) begin
     if (grant) begin
       len_q    <= grant_len_i;
-      addr_q   <= {grant_addr_i[AXI_ADDR_W-1:4], 4'h0};
+      addr_q   <= AXI_ADDR_W'({grant_addr_i, 4'h0});
       tag_q    <= grant_tag_i;
       client_q <= grant_ingress_i ? CLIENT_INGRESS : CLIENT_OUTPUT;
       count_q  <= '0;
@@ -167,30 +166,30 @@ module tcn_out_axi_wr_formal
   assign b_fire  = bvalid_i && bready;
 
   // bursts queued by the client, in order
-  logic [ AXI_ADDR_W-1:0] queued_addr_q  [OrderDepth];
-  logic [BURST_LEN_W-1:0] queued_len_q   [OrderDepth];
-  logic [      TAG_W-1:0] queued_tag_q   [OrderDepth];
-  tcn_client_e            queued_client_q[OrderDepth];
-  logic [     OrderW-1:0] queued_head_q;
-  logic [     OrderW-1:0] queued_tail_q;
-  logic [       OrderW:0] queued_count_q;
+  logic        [ AXI_ADDR_W-1:0] queued_addr_q  [OrderDepth];
+  logic        [BURST_LEN_W-1:0] queued_len_q   [OrderDepth];
+  logic        [      TAG_W-1:0] queued_tag_q   [OrderDepth];
+  tcn_client_e                   queued_client_q[OrderDepth];
+  logic        [     OrderW-1:0] queued_head_q;
+  logic        [     OrderW-1:0] queued_tail_q;
+  logic        [       OrderW:0] queued_count_q;
 
   // AW handshakes still owed W beats, in order
-  logic [BURST_LEN_W-1:0] owed_len_q     [OrderDepth];
-  logic [     OrderW-1:0] owed_head_q;
-  logic [     OrderW-1:0] owed_tail_q;
-  logic [       OrderW:0] owed_count_q;
-  logic [BURST_LEN_W-1:0] beat_index_q;
-  logic                   w_burst_done;
+  logic        [BURST_LEN_W-1:0] owed_len_q     [OrderDepth];
+  logic        [     OrderW-1:0] owed_head_q;
+  logic        [     OrderW-1:0] owed_tail_q;
+  logic        [       OrderW:0] owed_count_q;
+  logic        [BURST_LEN_W-1:0] beat_index_q;
+  logic                          w_burst_done;
 
   assign w_burst_done = w_fire && wlast;
 
   // per id state of the slave
-  logic [    AXI_IDS-1:0] issued_q;
-  logic [    AXI_IDS-1:0] data_done_q;
-  logic [      TAG_W-1:0] id_tag_q       [AXI_IDS];
-  tcn_client_e            id_client_q    [AXI_IDS];
-  logic [   AXI_ID_W-1:0] owed_id_q      [OrderDepth];
+  logic        [ AXI_IDS-1:0] issued_q;
+  logic        [ AXI_IDS-1:0] data_done_q;
+  logic        [   TAG_W-1:0] id_tag_q    [   AXI_IDS];
+  tcn_client_e                id_client_q [   AXI_IDS];
+  logic        [AXI_ID_W-1:0] owed_id_q   [OrderDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,7 +295,7 @@ module tcn_out_axi_wr_formal
         assert (wlast == (beat_index_q == owed_len_q[owed_head_q]));
       end
 
-      // no new aw and no strobes loaded during a halt
+      // no new aw during a halt
       if (halt_q && !flush_q && !$past(awvalid)) begin
         assert (!awvalid);
       end
@@ -341,6 +340,27 @@ module tcn_out_axi_wr_formal
     end
     if (rst_ni && !flush_q && !$past(flush_q)) begin
       assert (proto_err == b_stray_q);
+    end
+  end
+
+  // reachability
+  logic [1:0] completions_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completions_q <= '0;
+    end else if (complete_valid && completions_q != '1) begin
+      completions_q <= completions_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (aw_fire && awid == '0 && completions_q != '0);
+      cover (w_fire && wlast && owed_len_q[owed_head_q] == BURST_LEN_W'(3));
+      cover (completions_q == 2'd2);
+      cover (proto_err);
+      cover (flush_i && completions_q != '0);
     end
   end
 

@@ -1,0 +1,381 @@
+module tcn_fetch_axi_rd_formal
+  import tcn_pkg::*;
+  import tcn_fetch_pkg::*;
+(
+    input logic clk_i,
+
+    // free inputs chosen by the solver
+    input logic                   halt_i,
+    input logic                   flush_i,
+    input logic                   win_offer_i,
+    input logic [            3:0] win_addr_i,
+    input logic [BURST_LEN_W-1:0] win_len_i,
+    input logic [            1:0] win_row_i,
+    input logic [     RING_W-1:0] win_ring_i,
+    input logic                   win_row_end_i,
+    input logic                   est_offer_i,
+    input logic [            3:0] est_addr_i,
+    input logic [BURST_LEN_W-1:0] est_len_i,
+    input logic                   est_dat_ready_i,
+    input logic                   arready_i,
+    input logic                   rvalid_i,
+    input logic                   rstray_i,
+    input logic [   AXI_ID_W-1:0] rid_i,
+    input logic [            1:0] rresp_i
+);
+
+  localparam int unsigned OrderDepth = 16;
+  localparam int unsigned OrderW = $clog2(OrderDepth);
+  localparam int unsigned CountW = BURST_LEN_W + 1;
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // clients hold a request until it is taken
+  logic           win_valid_q;
+  tcn_fetch_req_t win_req_q;
+  logic           est_valid_q;
+  tcn_rreq_t      est_req_q;
+  logic           win_ready;
+  logic           est_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+      est_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      win_valid_q <= 1'b0;
+      est_valid_q <= 1'b0;
+    end else begin
+      if (!win_valid_q || win_ready) begin
+        win_valid_q <= win_offer_i && !halt_i;
+      end
+      if (!est_valid_q || est_ready) begin
+        est_valid_q <= est_offer_i && !halt_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!win_valid_q || win_ready) begin
+      win_req_q <= '{
+          addr: AXI_ADDR_W'({win_addr_i, 8'h00}),
+          len: win_len_i,
+          row: ROW_ID_W'(win_row_i),
+          ring: win_ring_i,
+          row_end: win_row_end_i
+      };
+    end
+    if (!est_valid_q || est_ready) begin
+      est_req_q <= '{addr: AXI_ADDR_W'({est_addr_i, 8'h00}), len: est_len_i};
+    end
+  end
+
+  // slave bookkeeping
+  logic [AXI_IDS-1:0]             open_q;
+  logic [AXI_IDS-1:0][CountW-1:0] left_q;
+  logic                           rlast;
+
+  assign rlast = rstray_i || (left_q[rid_i] == CountW'(1));
+
+  // design under test
+  logic                            win_req_ready;
+  logic                            est_req_ready;
+  logic                            est_dat_valid;
+  tcn_rdat_t                       est_dat;
+  logic                            store_we;
+  logic         [STORE_ADDR_W-1:0] store_waddr;
+  logic         [  AXI_DATA_W-1:0] store_wdata;
+  logic         [       SEQ_W-1:0] win_drained;
+  logic                            outstanding;
+  logic                            allocated;
+  logic                            err_valid;
+  tcn_axi_err_t                    err;
+  logic                            proto_err;
+  logic         [    AXI_ID_W-1:0] arid;
+  logic         [  AXI_ADDR_W-1:0] araddr;
+  logic         [   AXI_LEN_W-1:0] arlen;
+  logic         [             2:0] arsize;
+  logic         [             1:0] arburst;
+  logic         [             3:0] arcache;
+  logic         [             2:0] arprot;
+  logic                            arvalid;
+  logic                            rready;
+
+  assign win_ready = win_req_ready;
+  assign est_ready = est_req_ready;
+
+  tcn_fetch_axi_rd u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .halt_i         (halt_i),
+      .tag_i          ('0),
+      .win_req_valid_i(win_valid_q),
+      .win_req_ready_o(win_req_ready),
+      .win_req_i      (win_req_q),
+      .est_req_valid_i(est_valid_q),
+      .est_req_ready_o(est_req_ready),
+      .est_req_i      (est_req_q),
+      .est_dat_valid_o(est_dat_valid),
+      .est_dat_ready_i(est_dat_ready_i),
+      .est_dat_o      (est_dat),
+      .store_we_o     (store_we),
+      .store_waddr_o  (store_waddr),
+      .store_wdata_o  (store_wdata),
+      .win_drained_o  (win_drained),
+      .outstanding_o  (outstanding),
+      .allocated_o    (allocated),
+      .err_valid_o    (err_valid),
+      .err_o          (err),
+      .proto_err_o    (proto_err),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready_i),
+      .m_axi_rid_i    (rid_i),
+      .m_axi_rdata_i  ('0),
+      .m_axi_rresp_i  (rresp_i),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid_i),
+      .m_axi_rready_o (rready)
+  );
+
+  logic ar_fire;
+  logic r_fire;
+  logic r_known;
+  logic win_grant;
+  logic est_grant;
+
+  assign ar_fire   = arvalid && arready_i;
+  assign r_fire    = rvalid_i && rready;
+  assign r_known   = r_fire && !rstray_i;
+  assign win_grant = win_valid_q && win_req_ready;
+  assign est_grant = est_valid_q && est_req_ready;
+
+  // requests in grant order, one list per client
+  logic [BURST_LEN_W-1:0] win_len_q      [OrderDepth];
+  logic [   ROW_ID_W-1:0] win_row_q      [OrderDepth];
+  logic [     RING_W-1:0] win_ring_q     [OrderDepth];
+  logic [     OrderW-1:0] win_head_q;
+  logic [     OrderW-1:0] win_tail_q;
+  logic [       OrderW:0] win_count_q;
+  logic [BURST_LEN_W-1:0] win_beat_q;
+  logic                   win_pop;
+
+  logic [BURST_LEN_W-1:0] est_len_q      [OrderDepth];
+  logic [     OrderW-1:0] est_head_q;
+  logic [     OrderW-1:0] est_tail_q;
+  logic [       OrderW:0] est_count_q;
+  logic [BURST_LEN_W-1:0] est_beat_q;
+  logic                   est_fire;
+  logic                   est_pop;
+
+  // the request waiting in the AR register
+  logic [ AXI_ADDR_W-1:0] granted_addr_q;
+  logic [BURST_LEN_W-1:0] granted_len_q;
+
+  logic                   halt_seen_q;
+
+  assign win_pop  = store_we && (win_beat_q == win_len_q[win_head_q]);
+  assign est_fire = est_dat_valid && est_dat_ready_i;
+  assign est_pop  = est_fire && (est_beat_q == est_len_q[est_head_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_head_q  <= '0;
+      win_tail_q  <= '0;
+      win_count_q <= '0;
+      win_beat_q  <= '0;
+      est_head_q  <= '0;
+      est_tail_q  <= '0;
+      est_count_q <= '0;
+      est_beat_q  <= '0;
+      open_q      <= '0;
+      left_q      <= '0;
+      halt_seen_q <= 1'b0;
+    end else if (flush_i) begin
+      win_head_q  <= '0;
+      win_tail_q  <= '0;
+      win_count_q <= '0;
+      win_beat_q  <= '0;
+      est_head_q  <= '0;
+      est_tail_q  <= '0;
+      est_count_q <= '0;
+      est_beat_q  <= '0;
+      halt_seen_q <= 1'b0;
+    end else begin
+      if (halt_i) begin
+        halt_seen_q <= 1'b1;
+      end
+
+      if (win_grant) begin
+        win_len_q[win_tail_q]  <= win_req_q.len;
+        win_row_q[win_tail_q]  <= win_req_q.row;
+        win_ring_q[win_tail_q] <= win_req_q.ring;
+        win_tail_q             <= win_tail_q + 1'b1;
+      end
+      if (est_grant) begin
+        est_len_q[est_tail_q] <= est_req_q.len;
+        est_tail_q            <= est_tail_q + 1'b1;
+      end
+
+      if (store_we) begin
+        win_beat_q <= win_pop ? '0 : win_beat_q + 1'b1;
+      end
+      if (win_pop) begin
+        win_head_q <= win_head_q + 1'b1;
+      end
+      win_count_q <= win_count_q + (OrderW + 1)'(win_grant) - (OrderW + 1)'(win_pop);
+
+      if (est_fire) begin
+        est_beat_q <= est_pop ? '0 : est_beat_q + 1'b1;
+      end
+      if (est_pop) begin
+        est_head_q <= est_head_q + 1'b1;
+      end
+      est_count_q <= est_count_q + (OrderW + 1)'(est_grant) - (OrderW + 1)'(est_pop);
+
+      // slave bookkeeping
+      for (int id = 0; id < AXI_IDS; id++) begin
+        if (ar_fire && arid == AXI_ID_W'(id)) begin
+          open_q[id] <= 1'b1;
+          left_q[id] <= CountW'(arlen) + 1'b1;
+        end else if (r_known && rid_i == AXI_ID_W'(id)) begin
+          left_q[id] <= left_q[id] - 1'b1;
+          if (rlast) begin
+            open_q[id] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_grant || est_grant) begin
+      granted_addr_q <= win_grant ? win_req_q.addr : est_req_q.addr;
+      granted_len_q  <= win_grant ? win_req_q.len : est_req_q.len;
+    end
+  end
+
+  // environment
+  logic halt_q;
+  logic flush_q;
+
+  always_ff @(posedge clk_i) begin
+    halt_q  <= halt_i;
+    flush_q <= flush_i;
+  end
+
+  always_comb begin
+    if (!rst_ni) begin
+      assume (!halt_i && !flush_i);
+    end
+
+    // a halt lasts until the flush, which comes once no burst is outstanding
+    if (rst_ni && halt_q && !flush_q) begin
+      assume (halt_i);
+    end
+    if (flush_i) begin
+      assume (halt_i && !outstanding);
+    end
+
+    // beats only for open ids, strays only on ids that are neither open nor being opened
+    if (rvalid_i && !rstray_i) begin
+      assume (open_q[rid_i]);
+    end
+    if (rvalid_i && rstray_i) begin
+      assume (!open_q[rid_i] && !(ar_fire && arid == rid_i));
+    end
+  end
+
+  // properties
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (rready);
+
+      // ar carries the granted request on an id that is not outstanding
+      if (ar_fire) begin
+        assert (!open_q[arid]);
+        assert (araddr == granted_addr_q);
+        assert (arlen == AXI_LEN_W'(granted_len_q));
+        assert (arsize == 3'd4 && arburst == 2'b01 && arcache == 4'b0011 && arprot == 3'b000);
+      end
+
+      // no new ar during a halt
+      if (halt_q && !flush_q && !$past(arvalid)) begin
+        assert (!arvalid);
+      end
+
+      // the master counts a burst outstanding exactly until its last beat
+      assert (outstanding == (arvalid || (open_q != '0)));
+
+      // every window burst is stored once, beat by beat, in request order
+      if (store_we) begin
+        assert (win_count_q != '0);
+        assert (store_waddr == {win_row_q[win_head_q], win_ring_q[win_head_q] + RING_W'(win_beat_q)});
+      end
+
+      // estimator bursts come back whole and in request order outside a halt
+      if (est_fire && !halt_seen_q) begin
+        assert (est_count_q != '0);
+        assert (est_dat.last == (est_beat_q == est_len_q[est_head_q]));
+      end
+
+      assert (win_count_q <= (OrderW + 1)'(OrderDepth));
+      assert (est_count_q <= (OrderW + 1)'(OrderDepth));
+    end
+  end
+
+  // a stray beat is reported, a known one is not
+  logic stray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= 1'b0;
+    end else begin
+      stray_q <= r_fire && rstray_i && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !flush_q) begin
+      assert (proto_err == stray_q);
+    end
+  end
+
+  // reachability
+  logic window_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_done_q <= 1'b0;
+    end else if (win_pop) begin
+      window_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (ar_fire && arid == '0 && window_done_q);
+      cover (win_pop && win_len_q[win_head_q] == BURST_LEN_W'(2));
+      cover (est_pop);
+      cover (ar_fire && arid == AXI_ID_W'(1) && win_count_q == '0);
+      cover (proto_err);
+      cover (flush_i);
+    end
+  end
+
+endmodule
