@@ -470,11 +470,16 @@ module tcn_ingress_pyramid
 
   // round robin over the levels, starting after the last grant
   always_comb begin
+    int candidate;
     pick       = '0;
     pick_valid = 1'b0;
     for (int offset = Levels; offset >= 1; offset--) begin
-      if (writer_req_valid[(int'(grant_q)+offset)%Levels]) begin
-        pick       = LevelW'((int'(grant_q) + offset) % Levels);
+      candidate = int'(grant_q) + offset;
+      if (candidate >= Levels) begin
+        candidate = candidate - Levels;
+      end
+      if (writer_req_valid[candidate]) begin
+        pick       = LevelW'(candidate);
         pick_valid = 1'b1;
       end
     end
