@@ -215,8 +215,8 @@ Register map
 ------------
 
 All registers are 32 bits wide and little-endian. Unlisted bits read as zero
-and ignore writes. Addresses not listed answer with PSLVERR. The C header
-``sw/tcn_hdr_regs.h`` carries the same offsets and fields.
+and ignore writes. Addresses not listed answer with PSLVERR. The C register
+header carries the same offsets and fields.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~

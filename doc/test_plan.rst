@@ -38,10 +38,19 @@ RTL.
        invariants, the vectorized merge, pyramid and denoiser against
        per-pixel loops, and the denoiser's output rectangles covering the
        frame once.
-   * - ``dv/model/tcn_align.py``
-     - Run directly, the vectorized estimator against a per-candidate loop on
-       four sizes with highlights and margins, and the displaced windows
-       against direct indexing.
+   * - ``unit/motion_est``
+     - Vectors against a behavioural estimator for jobs of 2 to 4 frames and
+       odd sizes, global and local shifts, a shift beyond the G1 limit that
+       takes the fallback, saturated regions, a flat tile with a margin,
+       alignment off, random backpressure, and a flush in mid-job.
+   * - ``unit/denoise``
+     - Denoised rectangles against a behavioural filter for eight jobs with
+       2- and 6-pixel last tiles, random gaps on both sides, bypassed jobs
+       and a flush in mid-job.
+   * - ``model/align_self_test``
+     - The vectorized estimator model against a per-candidate loop on four
+       sizes with highlights and margins, and the displaced windows against
+       direct indexing.
 
 Top-level cases
 ---------------
@@ -214,11 +223,19 @@ weights within 0 to 256, shadow registers changing only at a stage
 start, no curve bank written while a queued job uses it, and a curve
 pipeline that stays empty in jobs without the curve.
 
+Formal proofs
+-------------
+
+SymbiYosys proves the queue bounds, the shadow rule, the stage order and
+the abort bound on the job queue, the tile order on the fetch scheduler
+(both unbounded), and the ID, beat-count and response rules of both bus
+masters and the row order of the rectangle writer (bounded). ``make
+formal`` runs them. The proof table, with each depth and the checker
+assertion that mirrors each property in simulation, is in the Formal
+proofs document.
+
 Planned
 -------
 
-These tests wait for the parts they cover:
-
-* a checker that no flop of a bypassed unit toggles;
-* formal proofs of the AXI, queue, shadow and tile-order properties;
-* coverage and the power measurement.
+Line, branch and cover-point coverage and the idle-gap power measurement
+are not run yet.

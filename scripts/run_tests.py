@@ -43,6 +43,8 @@ def unit_tests():
         tests.append((f"unit/{name}", f"make --no-print-directory test-{name}", 900))
     if os.path.exists(os.path.join(ROOT, "dv", "model", "test_model.py")):
         tests.append(("model/self_test", "python3 dv/model/test_model.py", 600))
+    if os.path.exists(os.path.join(ROOT, "dv", "model", "tcn_align.py")):
+        tests.append(("model/align_self_test", "python3 dv/model/tcn_align.py", 600))
     return tests
 
 
