@@ -4,6 +4,7 @@ module tcn_merge_checker
 (
     input logic                                         clk_i,
     input logic                                         rst_ni,
+    input logic                                         gate_open_i,
     input logic                                         jc_all_flush_i,
     input logic          [   FRAME_W-1:0]               ref_index,
     input logic                                         tf_mg_tile_valid_i,
@@ -199,11 +200,24 @@ module tcn_merge_checker
   assert property (@(posedge clk_i) disable iff (!active) out_fifo_push |-> out_fifo_ready)
   else $error("output FIFO overflow");
 
+  // clock gate open for every transfer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_mg_tile_valid_i |-> gate_open_i)
+  else $error("tile header offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_mg_win_valid_i |-> gate_open_i)
+  else $error("window beat offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mg_dn_rect_valid_o && dn_mg_rect_ready_i |-> gate_open_i)
+  else $error("rectangle taken while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mg_dn_px_valid_o && dn_mg_px_ready_i |-> gate_open_i)
+  else $error("pixels taken while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mg_ow_stats_valid_o && ow_mg_stats_ready_i |-> gate_open_i)
+  else $error("statistics taken while the clock gate is closed");
+
 endmodule
 
 bind tcn_merge tcn_merge_checker u_checker (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .gate_open_i        (u_gate.en_latched),
     .jc_all_flush_i     (jc_all_flush_i),
     .ref_index          (desc_q.ref_index),
     .tf_mg_tile_valid_i (tf_mg_tile_valid_i),

@@ -3,6 +3,7 @@ module tcn_motion_est_checker
 (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       gate_open_i,
     input logic                       jc_mg_start_i,
     input tcn_job_t                   jc_mg_job_i,
     input logic                       jc_all_halt_i,
@@ -89,6 +90,16 @@ module tcn_motion_est_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tf_me_rd_dat_valid_i && !jc_all_halt_i |-> !me_jc_idle_o);
 
+  // clock gate open for every transfer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_mg_start_i |-> gate_open_i)
+  else $error("job start while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_me_rd_dat_valid_i |-> gate_open_i)
+  else $error("read data offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) me_tf_rd_req_valid_o && tf_me_rd_req_ready_i |-> gate_open_i)
+  else $error("read request taken while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) me_tf_vec_valid_o && tf_me_vec_ready_i |-> gate_open_i)
+  else $error("vectors taken while the clock gate is closed");
+
 endmodule
 
 module tcn_me_search_checker (
@@ -136,6 +147,7 @@ endmodule
 bind tcn_motion_est tcn_motion_est_checker u_checker (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .gate_open_i         (u_gate.en_latched),
     .jc_mg_start_i       (jc_mg_start_i),
     .jc_mg_job_i         (jc_mg_job_i),
     .jc_all_halt_i       (jc_all_halt_i),
@@ -178,8 +190,7 @@ module tcn_me_reader_checker (
 
   // a flush leaves no row write or completion behind
   quiet_after_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_i |=> !write_i && !done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !write_i && !done_i);
 
 endmodule
 

@@ -6,6 +6,10 @@ module tcn_out_write_checker
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic gate_open_i,
+    input logic jc_mg_start_i,
+    input logic jc_ow_curve_write_i,
+    input logic jc_ow_curve_read_i,
     input logic jc_all_halt_i,
     input logic jc_all_flush_i,
     input logic ow_jc_done_o,
@@ -468,11 +472,31 @@ module tcn_out_write_checker
     stage_prefetch_push |-> stage_prefetch_ready)
   else $error("row staging prefetch overflow");
 
+  // clock gate open for every transfer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_mg_start_i |-> gate_open_i)
+  else $error("job start while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_ow_curve_write_i || jc_ow_curve_read_i |-> gate_open_i)
+  else $error("curve access while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ow_req_valid_i || in_ow_dat_valid_i |-> gate_open_i)
+  else $error("ingress write offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dn_ow_rect_valid_i || dn_ow_px_valid_i |-> gate_open_i)
+  else $error("output rectangle offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mg_ow_stats_valid_i |-> gate_open_i)
+  else $error("statistics offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> gate_open_i)
+  else $error("write response offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (m_axi_awvalid_o && m_axi_awready_i) || (m_axi_wvalid_o && m_axi_wready_i) |-> gate_open_i)
+  else $error("write burst taken while the clock gate is closed");
+
 endmodule
 
 bind tcn_out_write tcn_out_write_checker u_checker (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .gate_open_i          (u_gate.en_latched),
+    .jc_mg_start_i        (jc_mg_start_i),
+    .jc_ow_curve_write_i  (jc_ow_curve_write_i),
+    .jc_ow_curve_read_i   (jc_ow_curve_read_i),
     .jc_all_halt_i        (jc_all_halt_i),
     .jc_all_flush_i       (jc_all_flush_i),
     .ow_jc_done_o         (ow_jc_done_o),

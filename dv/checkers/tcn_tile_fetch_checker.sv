@@ -3,6 +3,9 @@ module tcn_tile_fetch_checker
 (
     input logic                           clk_i,
     input logic                           rst_ni,
+    input logic                           gate_open_i,
+    input logic                           me_tf_vec_valid_i,
+    input logic                           tf_me_vec_ready_o,
     input logic                           jc_all_flush_i,
     input logic                           tf_jc_idle_o,
     input logic                           me_tf_rd_req_valid_i,
@@ -225,11 +228,30 @@ module tcn_tile_fetch_checker
     tf_me_rd_dat_valid_o |-> est_beats_q != '0)
   else $error("estimator data beyond its requests");
 
+  // clock gate open for every transfer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) me_tf_vec_valid_i |-> gate_open_i)
+  else $error("vectors offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) me_tf_rd_req_valid_i |-> gate_open_i)
+  else $error("estimator read offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid_i |-> gate_open_i)
+  else $error("read data offered while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid_o && m_axi_arready_i |-> gate_open_i)
+  else $error("read address accepted while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_me_rd_dat_valid_o && me_tf_rd_dat_ready_i |-> gate_open_i)
+  else $error("estimator data taken while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_mg_tile_valid_o && mg_tf_tile_ready_i |-> gate_open_i)
+  else $error("tile header taken while the clock gate is closed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_mg_win_valid_o && mg_tf_win_ready_i |-> gate_open_i)
+  else $error("window beat taken while the clock gate is closed");
+
 endmodule
 
 bind tcn_tile_fetch tcn_tile_fetch_checker u_checker (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .gate_open_i         (u_gate.en_latched),
+    .me_tf_vec_valid_i   (me_tf_vec_valid_i),
+    .tf_me_vec_ready_o   (tf_me_vec_ready_o),
     .jc_all_flush_i      (jc_all_flush_i),
     .tf_jc_idle_o        (tf_jc_idle_o),
     .me_tf_rd_req_valid_i(me_tf_rd_req_valid_i),

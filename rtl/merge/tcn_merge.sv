@@ -28,6 +28,36 @@ module tcn_merge
     output tcn_stats_t    mg_ow_stats_o
 );
 
+  // clock gate
+  localparam int unsigned HoldCycles = 16;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
+
+  logic             unit_busy;
+  logic             gate_enable;
+  logic             clk_gated;
+  logic [HoldW-1:0] hold_count_q;
+
+  assign gate_enable = unit_busy || (hold_count_q != '0);
+
+  // keep the clock running for a few cycles after the last activity, so that registered pulses
+  // and short pipelines settle before it stops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+    end else if (unit_busy) begin
+      hold_count_q <= HoldW'(HoldCycles);
+    end else if (hold_count_q != '0) begin
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
+  tcn_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
   logic flush;
 
   assign flush = jc_all_flush_i;
@@ -38,13 +68,13 @@ module tcn_merge
   logic [FRAME_W-1:0] best_frame_q;
   logic burst;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (jc_mg_start_i) begin
       desc_q <= jc_mg_job_i.desc;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       configure_q <= 1'b0;
     end else begin
@@ -61,7 +91,7 @@ module tcn_merge
   assign scan_better = ({1'b0, scan_frame_q} < desc_q.frames) &&
                        (desc_q.frame[scan_frame_q].gain > desc_q.frame[best_frame_q].gain);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_active_q <= 1'b0;
       scan_frame_q  <= '0;
@@ -79,7 +109,7 @@ module tcn_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (configure_q) begin
       best_frame_q <= desc_q.ref_index;
     end else if (scan_active_q && scan_better) begin
@@ -99,7 +129,7 @@ module tcn_merge
       .T    (tcn_tile_t),
       .DEPTH(2)
   ) u_tile_fifo (
-      .clk_i      (clk_i),
+      .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
       .in_valid_i (tf_mg_tile_valid_i),
@@ -128,7 +158,7 @@ module tcn_merge
   logic [TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] alt_taps;
 
   tcn_merge_window u_window (
-      .clk_i             (clk_i),
+      .clk_i             (clk_gated),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .frames_i          (desc_q.frames),
@@ -163,7 +193,7 @@ module tcn_merge
   logic pass_idle;
 
   tcn_merge_pass u_pass (
-      .clk_i             (clk_i),
+      .clk_i             (clk_gated),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .frames_i          (desc_q.frames),
@@ -198,7 +228,7 @@ module tcn_merge
   tcn_merge_item_t item_q[1:ISSUE_LATENCY];
   logic [ISSUE_LATENCY:1] item_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       item_valid_q <= '0;
     end else if (flush) begin
@@ -208,14 +238,14 @@ module tcn_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (issue_item.valid) begin
       item_q[1] <= issue_item;
     end
   end
 
   for (genvar s = 2; s <= ISSUE_LATENCY; s++) begin : gen_item_delay
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (item_valid_q[s-1]) begin
         item_q[s] <= item_q[s-1];
       end
@@ -245,7 +275,7 @@ module tcn_merge
     end
 
     tcn_merge_weight u_weight (
-        .clk_i        (clk_i),
+        .clk_i        (clk_gated),
         .rst_ni       (rst_ni),
         .flush_i      (flush),
         .desc_i       (desc_q),
@@ -280,7 +310,7 @@ module tcn_merge
   assign done_valid = item_valid_q[ISSUE_LATENCY];
 
   tcn_merge_accum u_accum (
-      .clk_i           (clk_i),
+      .clk_i           (clk_gated),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
       .valid_i         (done_valid),
@@ -304,7 +334,7 @@ module tcn_merge
   tcn_tile_t drain_tile;
 
   tcn_merge_stats u_stats (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
       .frames_i      (desc_q.frames),
@@ -329,7 +359,7 @@ module tcn_merge
   logic drain_idle;
 
   tcn_merge_drain u_drain (
-      .clk_i           (clk_i),
+      .clk_i           (clk_gated),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
       .stats_en_i      (desc_q.en.stats),
@@ -358,5 +388,10 @@ module tcn_merge
   assign mg_jc_idle_o = (tile_count == '0) && !loading && (ref_full == '0) && (alt_full == '0) &&
                         pass_idle && (item_valid_q == '0) && !accum_busy && drain_idle &&
                         stats_free;
+
+  // work in the unit, or a transfer that can arrive on its ports
+  assign unit_busy = jc_mg_start_i || flush || configure_q || scan_active_q ||
+                     tf_mg_tile_valid_i || tf_mg_win_valid_i || mg_dn_rect_valid_o ||
+                     mg_dn_px_valid_o || mg_ow_stats_valid_o || !mg_jc_idle_o;
 
 endmodule

@@ -22,6 +22,36 @@ module tcn_motion_est
 
   localparam int unsigned VecDepth = 2;
 
+  // clock gate
+  localparam int unsigned HoldCycles = 16;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
+
+  logic             unit_busy;
+  logic             gate_enable;
+  logic             clk_gated;
+  logic [HoldW-1:0] hold_count_q;
+
+  assign gate_enable = unit_busy || (hold_count_q != '0);
+
+  // keep the clock running for a few cycles after the last activity, so that registered pulses
+  // and short pipelines settle before it stops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+    end else if (unit_busy) begin
+      hold_count_q <= HoldW'(HoldCycles);
+    end else if (hold_count_q != '0) begin
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
+  tcn_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
   logic start;
   logic sched_busy;
   logic search_ready;
@@ -51,7 +81,7 @@ module tcn_motion_est
   assign start = jc_mg_start_i && jc_mg_job_i.desc.en.align && !sched_busy;
 
   tcn_me_sched u_sched (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (jc_all_flush_i),
       .start_i       (start),
@@ -72,7 +102,7 @@ module tcn_motion_est
   );
 
   tcn_me_reader u_reader (
-      .clk_i               (clk_i),
+      .clk_i               (clk_gated),
       .rst_ni              (rst_ni),
       .flush_i             (jc_all_flush_i),
       .halt_i              (jc_all_halt_i),
@@ -95,7 +125,7 @@ module tcn_motion_est
   );
 
   tcn_me_search u_search (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (jc_all_flush_i),
       .write_i       (write),
@@ -114,7 +144,7 @@ module tcn_motion_est
       .T    (tcn_vec_t[MAX_FRAMES-1:0]),
       .DEPTH(VecDepth)
   ) u_vec_fifo (
-      .clk_i      (clk_i),
+      .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
       .flush_i    (jc_all_flush_i),
       .in_valid_i (vec_valid),
@@ -129,5 +159,10 @@ module tcn_motion_est
   // during a halt the job is abandoned, so only the bus counts.
   assign me_jc_idle_o = reader_idle
                         && (jc_all_halt_i || (!sched_busy && search_ready && (vec_count == '0)));
+
+  // work in the unit, or a transfer that can arrive on its ports
+  assign unit_busy = jc_mg_start_i || jc_all_flush_i || jc_all_halt_i || tf_me_rd_dat_valid_i ||
+                     me_tf_rd_req_valid_o || me_tf_vec_valid_o || !reader_idle || sched_busy ||
+                     !search_ready || (vec_count != '0);
 
 endmodule

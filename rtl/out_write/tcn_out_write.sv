@@ -82,6 +82,36 @@ module tcn_out_write
   localparam int unsigned BufferBeats = 64;
   localparam int unsigned QueueBursts = 8;
 
+  // clock gate
+  localparam int unsigned HoldCycles = 16;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
+
+  logic             unit_busy;
+  logic             gate_enable;
+  logic             clk_gated;
+  logic [HoldW-1:0] hold_count_q;
+
+  assign gate_enable = unit_busy || (hold_count_q != '0);
+
+  // keep the clock running for a few cycles after the last activity, so that registered pulses
+  // and short pipelines settle before it stops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+    end else if (unit_busy) begin
+      hold_count_q <= HoldW'(HoldCycles);
+    end else if (hold_count_q != '0) begin
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
+  tcn_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
   // merge job settings
   logic [AXI_ADDR_W-1:0] out_base_q;
   logic [          23:0] out_stride_q;
@@ -92,7 +122,7 @@ module tcn_out_write
   logic                  curve_enable_q;
   logic                  curve_bank_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_enable_q <= 1'b0;
       curve_enable_q <= 1'b0;
@@ -125,7 +155,7 @@ module tcn_out_write
       : {12'd0, dn_ow_px_i.px[1], 12'd0, dn_ow_px_i.px[0]};
 
   tcn_out_curve u_curve (
-      .clk_i      (clk_i),
+      .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
       .flush_i    (jc_all_flush_i),
       .write_i    (jc_ow_curve_write_i),
@@ -143,7 +173,7 @@ module tcn_out_write
       .out_px_o   (curve_out_px)
   );
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (jc_mg_start_i) begin
       out_base_q   <= jc_mg_job_i.desc.out_base;
       out_stride_q <= jc_mg_job_i.desc.out_stride;
@@ -178,7 +208,7 @@ module tcn_out_write
   logic                   stats_credit_high;
 
   tcn_out_rect u_rect (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (jc_all_flush_i),
       .out_base_i    (out_base_q),
@@ -204,7 +234,7 @@ module tcn_out_write
   );
 
   tcn_out_stats u_stats (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (jc_all_flush_i),
       .stats_base_i  (stats_base_q),
@@ -310,7 +340,7 @@ module tcn_out_write
 
   assign buffer_beat = '{data: beat_data, strb: beat_strb, last: beat_last};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       drop_q <= 1'b0;
@@ -326,7 +356,7 @@ module tcn_out_write
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (grant) begin
       client_q     <= grant_client;
       burst_addr_q <= grant_addr;
@@ -347,7 +377,7 @@ module tcn_out_write
       .BUFFER_BEATS(BufferBeats),
       .QUEUE_BURSTS(QueueBursts)
   ) u_axi_wr (
-      .clk_i            (clk_i),
+      .clk_i            (clk_gated),
       .rst_ni           (rst_ni),
       .halt_i           (jc_all_halt_i),
       .flush_i          (jc_all_flush_i),
@@ -402,7 +432,7 @@ module tcn_out_write
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int tag = 0; tag < QUEUE_DEPTH; tag++) begin
         pending_q[tag] <= '0;
@@ -436,7 +466,7 @@ module tcn_out_write
 
   assign stats_rect_done = grant_output && rect_req_rect_end && stats_enable_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_pending_q <= '0;
       rect_final_q    <= 1'b0;
@@ -469,5 +499,14 @@ module tcn_out_write
   end
 
   assign ow_jc_done_o = done_q;
+
+  // work in the unit, or a transfer that can arrive on its ports
+  assign unit_busy = jc_mg_start_i || jc_all_flush_i || jc_all_halt_i || jc_ow_curve_write_i ||
+                     jc_ow_curve_read_i || in_ow_req_valid_i || in_ow_dat_valid_i ||
+                     dn_ow_rect_valid_i || dn_ow_px_valid_i || mg_ow_stats_valid_i ||
+                     m_axi_bvalid_i || m_axi_awvalid_o || m_axi_wvalid_o || !ow_jc_idle_o || busy_q || rect_req_valid ||
+                     rect_beat_valid || stats_req_valid || stats_beat_valid || curve_out_valid ||
+                     (ow_jc_pending_o != '0) || (merge_pending_q != '0) || rect_final_q ||
+                     stats_final_q || done_q || ow_jc_err_valid_o || ow_jc_proto_err_o;
 
 endmodule

@@ -51,6 +51,36 @@ module tcn_tile_fetch
     output logic                  m_axi_rready_o
 );
 
+  // clock gate
+  localparam int unsigned HoldCycles = 16;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
+
+  logic             unit_busy;
+  logic             gate_enable;
+  logic             clk_gated;
+  logic [HoldW-1:0] hold_count_q;
+
+  assign gate_enable = unit_busy || (hold_count_q != '0);
+
+  // keep the clock running for a few cycles after the last activity, so that registered pulses
+  // and short pipelines settle before it stops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_count_q <= '0;
+    end else if (unit_busy) begin
+      hold_count_q <= HoldW'(HoldCycles);
+    end else if (hold_count_q != '0) begin
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
+  tcn_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
   logic                              start;
   logic           [       TAG_W-1:0] tag_q;
   tcn_fetch_job_t                    job;
@@ -93,14 +123,14 @@ module tcn_tile_fetch
           tile_rows: jc_mg_job_i.layout.tile_rows
       };
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (start) begin
       tag_q <= jc_mg_job_i.tag;
     end
   end
 
   tcn_fetch_sched u_sched (
-      .clk_i       (clk_i),
+      .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .flush_i     (jc_all_flush_i),
       .start_i     (start),
@@ -128,7 +158,7 @@ module tcn_tile_fetch
       .T    (tcn_fetch_win_t),
       .DEPTH(4)
   ) u_cmd_fifo (
-      .clk_i      (clk_i),
+      .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
       .flush_i    (jc_all_flush_i),
       .in_valid_i (cmd_valid),
@@ -142,7 +172,7 @@ module tcn_tile_fetch
   /* verilator lint_on PINCONNECTEMPTY */
 
   tcn_fetch_axi_rd u_axi_rd (
-      .clk_i          (clk_i),
+      .clk_i          (clk_gated),
       .rst_ni         (rst_ni),
       .flush_i        (jc_all_flush_i),
       .halt_i         (jc_all_halt_i),
@@ -183,7 +213,7 @@ module tcn_tile_fetch
   );
 
   tcn_fetch_window u_window (
-      .clk_i        (clk_i),
+      .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .flush_i      (jc_all_flush_i),
       .start_i      (start),
@@ -209,5 +239,11 @@ module tcn_tile_fetch
                         && (jc_all_halt_i
                             || (!sched_busy && !window_busy && !queued_cmd_valid && !allocated
                                 && !tf_mg_tile_valid_o));
+
+  // work in the unit, or a transfer that can arrive on its ports
+  assign unit_busy = jc_mg_start_i || jc_all_flush_i || jc_all_halt_i || me_tf_vec_valid_i ||
+                     me_tf_rd_req_valid_i || m_axi_rvalid_i || m_axi_arvalid_o ||
+                     tf_me_rd_dat_valid_o || tf_mg_win_valid_o || outstanding || sched_busy ||
+                     window_busy || queued_cmd_valid || allocated || tf_mg_tile_valid_o;
 
 endmodule
