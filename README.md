@@ -69,10 +69,13 @@ NumPy, and OpenROAD-flow-scripts with the ASAP7 platform in `$FLOW_HOME`.
 make lint    # Verilator -Wall and slang on the simulation and synthesis builds
 make elab    # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test    # unit testbenches, model self-test and top-level cases
+make formal  # SymbiYosys proofs of the queue, shadow, abort, tile-order and bus rules
 make mutants # deliberate one-line faults against the tests that should catch them
+make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 ```
 
-CI runs `.ci/run`, which calls `make lint elab test` and then `make mutants`.
+CI runs `.ci/run`, which calls `make lint elab formal test` and then
+`make mutants`.
 
 ## Measured results
 
