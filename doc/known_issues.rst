@@ -14,10 +14,12 @@ Features not complete
    * - Item
      - State
    * - Clock gating and power
-     - Only the ingress datapath and the denoiser sit behind clock gates.
-       The other units are not gated, the queue entries and curve banks are
-       flop banks without a write-only gate, and ``make power`` does not
-       exist. The idle-gap target has not been measured.
+     - Every unit except the job controller sits behind its own clock gate,
+       held open for 16 cycles after its last activity. The job
+       controller's queue entries, staging and shadow registers and the
+       curve banks are flop banks without a write-only gate, and ``make
+       power`` does not exist, so the idle-gap target has not been
+       measured.
    * - Coverage
      - Line, branch and cover-point coverage has not been collected.
    * - Estimator idle
