@@ -75,5 +75,8 @@ mutants:
 # proofs of the bus, queue and tile-order properties
 include dv/formal/formal.mk
 
+# line and branch coverage of the RTL over the whole suite
+include dv/coverage.mk
+
 # synthesis and timing of the full design, outside the per-landing CI
 include syn/synth.mk

@@ -992,7 +992,9 @@ the error address; later ones only count in ``AXI_ERRORS``. Writing
    is refused with code 2;
 2. stops issuing AR and AW;
 3. accepts and discards the R data of every outstanding read;
-4. sends the W beats still owed for issued AWs with ``wstrb`` zero;
+4. sends the W beats still owed for issued AWs with ``wstrb`` zero (a beat
+   already presented when the halt starts keeps its strobes until it is
+   taken, as AXI requires);
 5. waits for the B response of every outstanding write;
 6. returns every unit to idle, dropping stream data up to the next start of
    frame;

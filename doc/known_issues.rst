@@ -20,8 +20,9 @@ Features not complete
        curve banks are flop banks without a write-only gate, and ``make
        power`` does not exist, so the idle-gap target has not been
        measured.
-   * - Coverage
-     - Line, branch and cover-point coverage has not been collected.
+   * - Cover points
+     - Line and branch coverage is measured (``make coverage``), but the
+       test plan's functional cover points are not collected.
    * - Estimator idle
      - The estimator reports idle, but the job controller does not wait for
        it in a halt. It issues reads only through the fetcher, whose idle the

@@ -234,8 +234,36 @@ formal`` runs them. The proof table, with each depth and the checker
 assertion that mirrors each property in simulation, is in the Formal
 proofs document.
 
+Code coverage
+-------------
+
+``make coverage`` builds the top-level and unit testbenches with Verilator
+line coverage, runs every top-level case and unit testbench once on seed 1,
+and merges the results. Verilator counts each arm of an ``if``, ``case`` and
+``?:`` as a branch. Figures cover the RTL only, and a line counts as covered
+when any instance of its module reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Required
+     - Measured
+   * - Lines
+     - 90%
+     - 98.7% (1259 of 1276)
+   * - Branches
+     - 90%
+     - 98.1% (1305 of 1330)
+
+Waived lines are listed with a reason each beside the coverage target, and
+only lines that cannot be reached by design are waived (defaults of case
+statements whose items cover every value). Most remaining gaps are clamp
+arms and backpressure branches. Case items that end in ``return`` inside a
+function are never counted by Verilator, so they stay uncovered.
+
 Planned
 -------
 
-Line, branch and cover-point coverage and the idle-gap power measurement
-are not run yet.
+Cover points of the test plan and the idle-gap power measurement are not
+collected yet.

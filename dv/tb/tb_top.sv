@@ -126,6 +126,8 @@ module tb_top;
   longint unsigned ar_offered;
   longint unsigned aw_offered;
   bit ar_waiting;
+  longint unsigned w_offered;
+  bit w_waiting;
   bit aw_waiting;
 
   // first cycles after a reset
@@ -306,15 +308,18 @@ module tb_top;
       // requests first offered once the halt has had time to reach the masters
       if (m_axi_arvalid && !ar_waiting) ar_offered = cycle;
       if (m_axi_awvalid && !aw_waiting) aw_offered = cycle;
+      if (m_axi_wvalid && !w_waiting) w_offered = cycle;
       if (halt_pending && m_axi_arvalid && m_axi_arready && ar_offered > halt_now.start + HaltReach)
         halt_now.late_requests++;
       if (halt_pending && m_axi_awvalid && m_axi_awready && aw_offered > halt_now.start + HaltReach)
         halt_now.late_requests++;
+      // a beat already on the bus keeps its strobes until taken, as AXI requires
       if (halt_pending && m_axi_wvalid && m_axi_wready && m_axi_wstrb != '0 &&
-          cycle > halt_now.start + HaltReach)
+          w_offered > halt_now.start + HaltReach)
         halt_now.late_strobes++;
       ar_waiting = m_axi_arvalid && !m_axi_arready;
       aw_waiting = m_axi_awvalid && !m_axi_awready;
+      w_waiting  = m_axi_wvalid && !m_axi_wready;
 
       if (irq && !irq_previous && halt_pending) begin
         halt_now.irq = cycle;
