@@ -16,7 +16,7 @@ sizes live in ``tcn_pkg``.
                    | done, pending, errors                          |   | stats
    AR/R <--> tcn_tile_fetch --(tile, windows)--> tcn_merge --(rect, pixels)--> tcn_denoise
                    ^
-                   +-- estimator ports (vectors and pyramid reads)
+                   +-- tcn_motion_est (vectors, pyramid reads)
 
 Units
 -----
@@ -35,6 +35,8 @@ Units
      - Tile sequencing, the AXI read master with its ID pool and reorder buffer, beat-granular reuse of window rows, edge replication, and window delivery to the merge. It also serves the estimator's reads.
    * - ``tcn_merge``
      - Window buffers, exposure scaling, the 3x3 difference, the noise-model weight, clip rules, the double-buffered accumulator, the normalizer and the tile statistics.
+   * - ``tcn_motion_est``
+     - Coarse-to-fine block matching on the gray pyramid with the 16-lane SAD array, the coarse vector buffers, fallback and hysteresis, and the pyramid reads through the fetcher.
    * - ``tcn_denoise``
      - The spatial denoiser with its row and column carries, window assembly with edge mirrors, the filter pipeline and the shifted output rectangles. A job without ``DENOISE`` passes the merge's channels through with the unit's clock gated.
    * - ``tcn_out_write``
@@ -161,10 +163,22 @@ merge's 512 cycles per tile along a tile row.
 Estimator ports
 ---------------
 
-The fetcher takes one vector set per tile on ``me_tf_vec`` (reference entry
-zero) when ``ALIGN`` is set, and serves pyramid reads on ``me_tf_rd_req``
-with data returned on ``tf_me_rd_dat`` in request order. The top ties these
-ports off until the estimator lands.
+``tcn_motion_est`` sends the fetcher one vector set per tile on
+``me_tf_vec`` (reference entry zero) when ``ALIGN`` is set, two tiles ahead
+at most, and reads the pyramid through the fetcher on ``me_tf_rd_req`` with
+data returned on ``tf_me_rd_dat`` in request order. It searches from window
+buffers loaded once per block, loads the next alternate's window into a
+second bank while the current search runs, and reuses the last two beats of
+each G1 window row for the next tile. Without ``ALIGN`` it issues nothing.
+
+Clock gating
+------------
+
+The ingress datapath, the fetcher, the estimator, the merge, the denoiser
+and the writer each run behind their own ``tcn_clock_gate``. A gate opens on
+the job start, on any valid at the unit's ports and while the unit is busy,
+and stays open for 16 cycles after the last activity so that registered
+pulses clear. The job controller runs on the ungated clock.
 
 Storage
 -------
