@@ -38,18 +38,24 @@ Targets missed or not measured
    * - Target
      - State
    * - Timing at 2.60 ns on ASAP7
-     - The first synthesis (``make synth``, before the denoiser landed)
-       failed setup by 252 ps on 12 endpoints: a 40-bit frame-base add
-       behind the stream's exposure index in ingress, and the merge's
-       fallback-frame search over eight gains. Both paths were then
-       restructured. Timing was measured before placement with ideal
-       clocks, and hold was not checked.
+     - Missed after two synthesis runs (``make synth``, setup at the slow
+       corner before placement, ideal clocks, no buffering, hold not
+       checked). The first run, before the denoiser landed, failed by
+       252 ps on 12 endpoints: a 40-bit frame-base add behind the stream's
+       exposure index in ingress, and the merge's fallback-frame search.
+       Both paths were restructured. The second run, with the denoiser,
+       fails by 4,224 ps on 30,414 endpoints, all in the denoiser. Its worst
+       path is a merge FIFO pointer that reaches the denoiser's row-carry
+       write data through 624 ps of logic and then one unbuffered gate
+       driving 192 register-file macros. The row carry's write data must be
+       registered and fanned out in the RTL before the next run.
    * - Size
-     - The first synthesis gave about 846,000 cells with 138,000 flops,
-       86,000 of them in the merge (its banked window buffers are flops by
-       design, each bank being under 4,096 bits). The job queue entries and
-       two ingress FIFOs are flop arrays above the flow's 4,096-bit memory
-       limit, which ``syn/config.mk`` raises to 8,192 bits.
+     - The second synthesis gave 1.67 million standard cells and 281,000
+       flops, 126,000 of them in the denoiser and 88,000 in the merge.
+       Their banked window stores are flops by design, each bank being
+       under 4,096 bits, and should move to RAM macros. The job queue
+       entries and two ingress FIFOs are flop arrays above the flow's
+       4,096-bit memory limit, which ``syn/config.mk`` raises to 8,192 bits.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
 

@@ -95,3 +95,7 @@ the reference model.
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
 | RTL lines covered | >= 90% | 98.7% | `make coverage` |
 | RTL branches covered | >= 90% | 98.1% | `make coverage` |
+| Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | -4,224 ps (30,414 endpoints, all in the denoiser) | `make synth` |
+
+Timing is missed: see [known issues](doc/known_issues.rst) for the paths and
+the size of the synthesized design.
