@@ -797,9 +797,9 @@ Spatial denoiser
 
 With ``DENOISE`` set, each normalized value ``u`` (20 bits) is filtered before
 the curve. The filter also reads the pixel's weight sum ``W``. Its taps are
-the pixel at ``(x, y)`` and its eight same-color neighbors at offsets ``dx``
-and ``dy`` of -2, 0 and +2. A tap outside the frame is mirrored about the edge
-pixel, so a column ``x < 0`` reads ``-x`` and ``x >= WIDTH`` reads
+the pixel at ``(x, y)`` and its 24 same-color neighbors at offsets ``dx`` and
+``dy`` of -4, -2, 0, +2 and +4. A tap outside the frame is mirrored about the
+edge pixel, so a column ``x < 0`` reads ``-x`` and ``x >= WIDTH`` reads
 ``2 (WIDTH - 1) - x``, and likewise for rows. This keeps the color.
 
 ``A`` and ``B`` are the reference frame's ``FRAME_NOISE`` values for the
@@ -815,18 +815,24 @@ center's channel, and ``H`` is ``DESC_DENOISE.H``. With ``>>`` a floor shift:
      - ``min(65535, u >> 4)`` for the center
    * - ``var``
      - ``max(1, ((A * cv) >> 8) + B)``
+   * - ``t``
+     - the largest integer with ``16 * t * t < H * var``, or -1 when ``H = 0``
    * - ``d``
      - ``min(65535, |u_n - u| >> 4)`` for neighbor ``n``
    * - included
-     - the center, and every neighbor with ``16 * d * d < H * var``, so ``H`` = 0 keeps the center alone
+     - the center, and every neighbor with ``d <= t``, so ``H`` = 0 keeps the center alone
    * - ``count``, ``sum``
-     - the number of included taps (1 to 9) and the sum of their ``u``
+     - the number of included taps (1 to 25) and the sum of their ``u``
    * - ``M``
-     - ``(sum * R9[count] + 2^23) >> 24``, with ``R9[k] = round(2^24 / k)``: 16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152, 1864135 for ``count`` = 1 to 9
+     - ``(sum * R25[count] + 2^23) >> 24``, with ``R25[k] = round(2^24 / k)`` for ``count`` = 1 to 25
    * - ``S``
      - entry ``min(15, W >> 7)`` of the strength table in ``DESC_DN_STRENGTH0..3``
    * - output
      - ``clamp(u + ((S * (M - u) + 128) >> 8), 0, 2^20 - 1)``, with an arithmetic shift of the signed product
+
+The threshold ``t`` is found once per center, so each neighbor test is a
+compare. The rule ``d <= t`` includes exactly the neighbors with ``16 * d * d
+< H * var``. ``t`` is below 16,384, because ``H * var`` is below ``2^32``.
 
 Software normally programs strengths that fall as the index rises, so pixels
 that merged with much weight are filtered less. ``W`` is the weight sum of

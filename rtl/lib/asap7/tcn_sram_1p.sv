@@ -1,6 +1,7 @@
 module tcn_sram_1p #(
     parameter  int unsigned DEPTH = 256,
     parameter  int unsigned WIDTH = 32,
+    parameter  bit          MACRO = 1'b0,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -14,7 +15,7 @@ module tcn_sram_1p #(
   // the flow refuses inferred memories above this size
   localparam int unsigned FlopBits = 4096;
 
-  localparam bit UseFlops = (DEPTH * WIDTH <= FlopBits);
+  localparam bit UseFlops = !MACRO && (DEPTH * WIDTH <= FlopBits);
 
   // shallow arrays go to the 256-word macro, deeper ones to the 2048-word macro
   localparam bit Deep = (DEPTH > 256);

@@ -1,6 +1,7 @@
 module tcn_sram_1r1w #(
     parameter  int unsigned DEPTH = 256,
     parameter  int unsigned WIDTH = 32,
+    parameter  bit          MACRO = 1'b0,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -15,7 +16,7 @@ module tcn_sram_1r1w #(
   // the flow refuses inferred memories above this size
   localparam int unsigned FlopBits = 4096;
 
-  localparam bit UseFlops = (DEPTH * WIDTH <= FlopBits);
+  localparam bit UseFlops = !MACRO && (DEPTH * WIDTH <= FlopBits);
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
