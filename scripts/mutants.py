@@ -268,9 +268,9 @@ def run(args):
     for test in sorted({r["test"] for r in rows}):
         ready[test] = baseline_passes(test)
         if not ready[test]:
-            print(f"not run: {test} does not pass on the product, so its mutants wait")
+            print(f"not run: {test} does not pass on the product, so its mutants count as failed")
     active = [r for r in rows if ready[r["test"]]]
-    failures = 0
+    failures = len(rows) - len(active)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, log in pool.map(run_one, active):
             waived = (outcome == "survived" and row["waiver"]
@@ -281,9 +281,7 @@ def run(args):
                 failures += 1
                 if log:
                     print("    " + log.strip().splitlines()[-1])
-    killed = sum(1 for r in active) - failures
-    print(f"{killed} killed or waived, {failures} not killed, "
-          f"{len(rows) - len(active)} waiting for their unit's tests")
+    print(f"{len(rows) - failures} killed, proved or waived, {failures} not killed or not run")
     return 1 if failures else 0
 
 
