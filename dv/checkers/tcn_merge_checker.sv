@@ -2,59 +2,66 @@ module tcn_merge_checker
   import tcn_pkg::*;
   import tcn_merge_pkg::*;
 (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic                                         gate_open_i,
-    input logic                                         jc_all_flush_i,
-    input logic          [   FRAME_W-1:0]               ref_index,
-    input logic                                         tf_mg_tile_valid_i,
-    input logic                                         mg_tf_tile_ready_o,
-    input tcn_tile_t                                    tf_mg_tile_i,
-    input logic                                         tf_mg_win_valid_i,
-    input logic                                         mg_tf_win_ready_o,
-    input tcn_win_beat_t                                tf_mg_win_i,
-    input logic                                         mg_dn_rect_valid_o,
-    input logic                                         dn_mg_rect_ready_i,
-    input tcn_rect_t                                    mg_dn_rect_o,
-    input logic                                         mg_dn_px_valid_o,
-    input logic                                         dn_mg_px_ready_i,
-    input tcn_px_beat_t                                 mg_dn_px_o,
-    input logic                                         mg_ow_stats_valid_o,
-    input logic                                         ow_mg_stats_ready_i,
-    input tcn_stats_t                                   mg_ow_stats_o,
-    input logic                                         mg_jc_idle_o,
-    input logic          [     LANES-1:0]               lane_valid,
-    input logic          [     LANES-1:0][WEIGHT_W-1:0] alt_weight,
-    input tcn_contrib_t  [     LANES-1:0]               contrib,
-    input logic                                         done_valid,
-    input logic                                         window_accept,
-    input logic                                         window_end,
-    input logic                                         window_ref,
-    input logic          [   COUNT_W-1:0]               window_index,
-    input logic                                         acc_valid_a2,
-    input logic                                         acc_first_pass_a2,
-    input logic                                         acc_half_a2,
-    input logic          [ACC_ADDR_W-1:0]               acc_addr_a2,
-    input tcn_acc_word_t                                acc_previous,
-    input logic                                         acc_valid_a3,
-    input logic                                         acc_half_a3,
-    input logic          [ACC_ADDR_W-1:0]               acc_addr_a3,
-    input tcn_acc_word_t                                acc_data_a3,
-    input logic                                         acc_rmw_read,
-    input logic                                         acc_half_in,
-    input logic                                         drain_read,
-    input logic                                         drain_half,
-    input logic          [ACC_ADDR_W-1:0]               drain_next_addr,
-    input logic                                         drain_reading,
-    input logic          [    HALVES-1:0]               drain_pending,
-    input logic                                         out_fifo_push,
-    input logic                                         out_fifo_ready,
-    input logic          [     LANES-1:0]               norm_valid,
-    input logic                                         pass_read,
-    input logic                                         pass_ref_slot,
-    input logic                                         pass_alt_slot,
-    input logic          [     SLOTS-1:0]               ref_full,
-    input logic          [     SLOTS-1:0]               alt_full
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic                                               gate_open_i,
+    input logic                                               jc_all_flush_i,
+    input logic          [       FRAME_W-1:0]                 ref_index,
+    input logic                                               tf_mg_tile_valid_i,
+    input logic                                               mg_tf_tile_ready_o,
+    input tcn_tile_t                                          tf_mg_tile_i,
+    input logic                                               tf_mg_win_valid_i,
+    input logic                                               mg_tf_win_ready_o,
+    input tcn_win_beat_t                                      tf_mg_win_i,
+    input logic                                               mg_dn_rect_valid_o,
+    input logic                                               dn_mg_rect_ready_i,
+    input tcn_rect_t                                          mg_dn_rect_o,
+    input logic                                               mg_dn_px_valid_o,
+    input logic                                               dn_mg_px_ready_i,
+    input tcn_px_beat_t                                       mg_dn_px_o,
+    input logic                                               mg_ow_stats_valid_o,
+    input logic                                               ow_mg_stats_ready_i,
+    input tcn_stats_t                                         mg_ow_stats_o,
+    input logic                                               mg_jc_idle_o,
+    input logic          [         LANES-1:0]                 lane_valid,
+    input logic          [         LANES-1:0][  WEIGHT_W-1:0] alt_weight,
+    input tcn_contrib_t  [         LANES-1:0]                 contrib,
+    input logic                                               done_valid,
+    input logic                                               window_accept,
+    input logic                                               window_end,
+    input logic                                               window_ref,
+    input logic          [       COUNT_W-1:0]                 window_index,
+    input logic                                               acc_valid_a2,
+    input logic                                               acc_first_pass_a2,
+    input logic                                               acc_half_a2,
+    input logic          [    ACC_ADDR_W-1:0]                 acc_addr_a2,
+    input tcn_acc_word_t                                      acc_previous,
+    input logic                                               acc_valid_a3,
+    input logic                                               acc_half_a3,
+    input logic          [    ACC_ADDR_W-1:0]                 acc_addr_a3,
+    input tcn_acc_word_t                                      acc_data_a3,
+    input logic                                               acc_rmw_read,
+    input logic                                               acc_half_in,
+    input logic                                               drain_read,
+    input logic                                               drain_half,
+    input logic          [    ACC_ADDR_W-1:0]                 drain_next_addr,
+    input logic                                               drain_reading,
+    input logic          [        HALVES-1:0]                 drain_pending,
+    input logic                                               out_fifo_push,
+    input logic                                               out_fifo_ready,
+    input logic          [         LANES-1:0]                 norm_valid,
+    input logic                                               pass_read,
+    input logic          [        PASS_W-1:0]                 pass_index,
+    input logic          [      TILE_Y_W-1:0]                 pass_row,
+    input logic          [   TILE_PAIR_W-1:0]                 pass_pair,
+    input logic          [               1:0]                 window_pop,
+    input logic                                               window_push,
+    input logic          [WINDOW_COUNT_W-1:0]                 window_kept,
+    input logic                                               fetch,
+    input logic          [        PASS_W-1:0]                 fetch_pass,
+    input logic          [      TILE_Y_W-1:0]                 fetch_row,
+    input logic          [  WORD_INDEX_W-1:0]                 fetch_word,
+    input logic          [      TAP_ROWS-1:0][ROW_BANK_W-1:0] fetch_bank
 );
 
   logic active;
@@ -191,10 +198,48 @@ module tcn_merge_checker
                    drain_reading && (drain_half == acc_half_a3) && (acc_addr_a3 < drain_next_addr))
   else $error("accumulator write overtook the drain");
 
-  // passes read only loaded windows
+  // the three tap rows of a fetch read three different banks
   assert property (@(posedge clk_i) disable iff (!active)
-                   pass_read |-> ref_full[pass_ref_slot] && alt_full[pass_alt_slot])
-  else $error("pass reads a window slot that is not loaded");
+                   fetch |-> (fetch_bank[0] != fetch_bank[1]) && (fetch_bank[0] != fetch_bank[2]) &&
+                   (fetch_bank[1] != fetch_bank[2]))
+  else $error("window fetch reads one bank twice");
+
+  assert property (@(posedge clk_i) disable iff (!active)
+                   window_push |-> window_kept < WINDOW_FIFO_DEPTH)
+  else $error("window word queue overflow");
+
+  // the two words a pair reads are the ones holding its pass, row and pairs
+  typedef struct packed {
+    logic [PASS_W-1:0] pass;
+    logic [TILE_Y_W-1:0] row;
+    logic [WORD_INDEX_W-1:0] word;
+  } word_tag_t;
+
+  word_tag_t fetched_tags[$];
+
+  always @(posedge clk_i) begin
+    if (!active) begin
+      fetched_tags.delete();
+    end else begin
+      if (pass_read) begin
+        if (fetched_tags.size() < 2) begin
+          $error("pass reads the window with %0d words fetched", fetched_tags.size());
+        end else if ((fetched_tags[0].pass != pass_index) || (fetched_tags[0].row != pass_row) ||
+                     (fetched_tags[0].word != WORD_INDEX_W'(pass_pair >> PAIR_OFFSET_W)) ||
+                     (fetched_tags[1].pass != pass_index) || (fetched_tags[1].row != pass_row) ||
+                     (fetched_tags[1].word != fetched_tags[0].word + 1'b1)) begin
+          $error("pass %0d row %0d pair %0d reads words %p", pass_index, pass_row, pass_pair,
+                 fetched_tags[0:1]);
+        end
+      end
+      for (int i = 0; i < int'(window_pop); i++) begin
+        if (fetched_tags.size() != 0) void'(fetched_tags.pop_front());
+      end
+      if (fetch) begin
+        fetched_tags.push_back('{pass: fetch_pass, row: fetch_row, word: fetch_word});
+      end
+    end
+  end
 
   // output FIFO never overflows
   assert property (@(posedge clk_i) disable iff (!active) out_fifo_push |-> out_fifo_ready)
@@ -264,8 +309,15 @@ bind tcn_merge tcn_merge_checker u_checker (
     .out_fifo_ready     (u_drain.fifo_ready),
     .norm_valid         (u_drain.norm_valid),
     .pass_read          (read),
-    .pass_ref_slot      (read_ref_slot),
-    .pass_alt_slot      (read_alt_slot),
-    .ref_full           (ref_full),
-    .alt_full           (alt_full)
+    .pass_index         (u_pass.pass_q),
+    .pass_row           (u_pass.row_q),
+    .pass_pair          (u_pass.pair_q),
+    .window_pop         (u_window.pop),
+    .window_push        (u_window.fetch_q),
+    .window_kept        (u_window.kept),
+    .fetch              (u_window.fetch),
+    .fetch_pass         (u_window.fetch_pass_q),
+    .fetch_row          (u_window.fetch_row_q),
+    .fetch_word         (u_window.fetch_word_q),
+    .fetch_bank         (u_window.tap_bank)
 );

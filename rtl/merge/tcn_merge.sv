@@ -119,11 +119,16 @@ module tcn_merge
 
   assign burst = (desc_q.mode == MODE_BURST);
 
-  // tile headers
+  // tile headers, taken by the window fetch and then handed to the pass
   logic tile_valid;
-  logic tile_ready;
+  logic tile_take;
   tcn_tile_t tile;
   logic [1:0] tile_count;
+  logic handoff_ready;
+  logic handoff_valid;
+  logic handoff_take;
+  tcn_tile_t handoff_tile;
+  logic [1:0] handoff_count;
 
   tcn_fifo #(
       .T    (tcn_tile_t),
@@ -136,49 +141,62 @@ module tcn_merge
       .in_ready_o (mg_tf_tile_ready_o),
       .in_data_i  (tf_mg_tile_i),
       .out_valid_o(tile_valid),
-      .out_ready_i(tile_ready),
+      .out_ready_i(tile_take),
       .out_data_o (tile),
       .count_o    (tile_count)
+  );
+
+  tcn_fifo #(
+      .T    (tcn_tile_t),
+      .DEPTH(2)
+  ) u_handoff_fifo (
+      .clk_i      (clk_gated),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (tile_take),
+      .in_ready_o (handoff_ready),
+      .in_data_i  (tile),
+      .out_valid_o(handoff_valid),
+      .out_ready_i(handoff_take),
+      .out_data_o (handoff_tile),
+      .count_o    (handoff_count)
   );
 
   // window buffers
   logic [SLOTS-1:0] ref_full;
   logic [SLOTS-1:0] alt_full;
   logic loading;
-  logic ref_release;
-  logic ref_release_slot;
-  logic alt_release;
-  logic alt_release_slot;
+  logic fetch_idle;
+  logic window_ready;
   logic read;
-  logic read_ref_slot;
-  logic read_alt_slot;
-  logic [TILE_Y_W-1:0] read_row;
-  logic [TILE_PAIR_W-1:0] read_pair;
-  logic [TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] ref_taps;
-  logic [TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] alt_taps;
+  logic [PAIR_OFFSET_W-1:0] read_offset;
+  logic read_row_end;
+  tcn_tap_window_t ref_taps;
+  tcn_tap_window_t alt_taps;
 
   tcn_merge_window u_window (
-      .clk_i             (clk_gated),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
-      .frames_i          (desc_q.frames),
-      .win_valid_i       (tf_mg_win_valid_i),
-      .win_ready_o       (mg_tf_win_ready_o),
-      .win_i             (tf_mg_win_i),
-      .ref_full_o        (ref_full),
-      .alt_full_o        (alt_full),
-      .loading_o         (loading),
-      .ref_release_i     (ref_release),
-      .ref_release_slot_i(ref_release_slot),
-      .alt_release_i     (alt_release),
-      .alt_release_slot_i(alt_release_slot),
-      .read_i            (read),
-      .read_ref_slot_i   (read_ref_slot),
-      .read_alt_slot_i   (read_alt_slot),
-      .read_row_i        (read_row),
-      .read_pair_i       (read_pair),
-      .ref_taps_o        (ref_taps),
-      .alt_taps_o        (alt_taps)
+      .clk_i          (clk_gated),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .frames_i       (desc_q.frames),
+      .win_valid_i    (tf_mg_win_valid_i),
+      .win_ready_o    (mg_tf_win_ready_o),
+      .win_i          (tf_mg_win_i),
+      .ref_full_o     (ref_full),
+      .alt_full_o     (alt_full),
+      .loading_o      (loading),
+      .tile_valid_i   (tile_valid),
+      .tile_width_i   (tile.width),
+      .tile_height_i  (tile.height),
+      .handoff_ready_i(handoff_ready),
+      .tile_take_o    (tile_take),
+      .fetch_idle_o   (fetch_idle),
+      .ready_o        (window_ready),
+      .read_i         (read),
+      .read_offset_i  (read_offset),
+      .read_row_end_i (read_row_end),
+      .ref_taps_o     (ref_taps),
+      .alt_taps_o     (alt_taps)
   );
 
   // pass sequencing
@@ -193,35 +211,28 @@ module tcn_merge
   logic pass_idle;
 
   tcn_merge_pass u_pass (
-      .clk_i             (clk_gated),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
-      .frames_i          (desc_q.frames),
-      .ref_index_i       (desc_q.ref_index),
-      .best_frame_i      (best_frame_q),
-      .tile_valid_i      (tile_valid),
-      .tile_ready_o      (tile_ready),
-      .tile_i            (tile),
-      .ref_full_i        (ref_full),
-      .alt_full_i        (alt_full),
-      .ref_release_o     (ref_release),
-      .ref_release_slot_o(ref_release_slot),
-      .alt_release_o     (alt_release),
-      .alt_release_slot_o(alt_release_slot),
-      .read_o            (read),
-      .read_ref_slot_o   (read_ref_slot),
-      .read_alt_slot_o   (read_alt_slot),
-      .read_row_o        (read_row),
-      .read_pair_o       (read_pair),
-      .tile_done_i       (tile_done),
-      .tile_done_half_i  (tile_done_half),
-      .drain_pending_i   (drain_pending),
-      .drain_reading_i   (drain_reading),
-      .drain_half_i      (drain_half),
-      .drain_next_addr_i (drain_next_addr),
-      .half_tile_o       (half_tile),
-      .item_o            (issue_item),
-      .idle_o            (pass_idle)
+      .clk_i            (clk_gated),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .frames_i         (desc_q.frames),
+      .ref_index_i      (desc_q.ref_index),
+      .best_frame_i     (best_frame_q),
+      .tile_valid_i     (handoff_valid),
+      .tile_ready_o     (handoff_take),
+      .tile_i           (handoff_tile),
+      .window_ready_i   (window_ready),
+      .read_o           (read),
+      .read_offset_o    (read_offset),
+      .read_row_end_o   (read_row_end),
+      .tile_done_i      (tile_done),
+      .tile_done_half_i (tile_done_half),
+      .drain_pending_i  (drain_pending),
+      .drain_reading_i  (drain_reading),
+      .drain_half_i     (drain_half),
+      .drain_next_addr_i(drain_next_addr),
+      .half_tile_o      (half_tile),
+      .item_o           (issue_item),
+      .idle_o           (pass_idle)
   );
 
   // item fields beside the window read and the weight pipeline
@@ -385,8 +396,8 @@ module tcn_merge
       .idle_o          (drain_idle)
   );
 
-  assign mg_jc_idle_o = (tile_count == '0) && !loading && (ref_full == '0) && (alt_full == '0) &&
-                        pass_idle && (item_valid_q == '0) && !accum_busy && drain_idle &&
+  assign mg_jc_idle_o = (tile_count == '0) && (handoff_count == '0) && !loading &&
+                        (ref_full == '0) && (alt_full == '0) && fetch_idle && pass_idle && (item_valid_q == '0) && !accum_busy && drain_idle &&
                         stats_free;
 
   // work in the unit, or a transfer that can arrive on its ports

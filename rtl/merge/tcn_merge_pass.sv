@@ -2,41 +2,31 @@ module tcn_merge_pass
   import tcn_pkg::*;
   import tcn_merge_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              flush_i,
-    input  logic            [    COUNT_W-1:0] frames_i,
-    input  logic            [    FRAME_W-1:0] ref_index_i,
-    input  logic            [    FRAME_W-1:0] best_frame_i,
-    input  logic                              tile_valid_i,
-    output logic                              tile_ready_o,
-    input  tcn_tile_t                         tile_i,
-    input  logic            [      SLOTS-1:0] ref_full_i,
-    input  logic            [      SLOTS-1:0] alt_full_i,
-    output logic                              ref_release_o,
-    output logic                              ref_release_slot_o,
-    output logic                              alt_release_o,
-    output logic                              alt_release_slot_o,
-    output logic                              read_o,
-    output logic                              read_ref_slot_o,
-    output logic                              read_alt_slot_o,
-    output logic            [   TILE_Y_W-1:0] read_row_o,
-    output logic            [TILE_PAIR_W-1:0] read_pair_o,
-    input  logic                              tile_done_i,
-    input  logic                              tile_done_half_i,
-    input  logic            [     HALVES-1:0] drain_pending_i,
-    input  logic                              drain_reading_i,
-    input  logic                              drain_half_i,
-    input  logic            [ ACC_ADDR_W-1:0] drain_next_addr_i,
-    output tcn_tile_t       [     HALVES-1:0] half_tile_o,
-    output tcn_merge_item_t                   item_o,
-    output logic                              idle_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  logic            [      COUNT_W-1:0] frames_i,
+    input  logic            [      FRAME_W-1:0] ref_index_i,
+    input  logic            [      FRAME_W-1:0] best_frame_i,
+    input  logic                                tile_valid_i,
+    output logic                                tile_ready_o,
+    input  tcn_tile_t                           tile_i,
+    input  logic                                window_ready_i,
+    output logic                                read_o,
+    output logic            [PAIR_OFFSET_W-1:0] read_offset_o,
+    output logic                                read_row_end_o,
+    input  logic                                tile_done_i,
+    input  logic                                tile_done_half_i,
+    input  logic            [       HALVES-1:0] drain_pending_i,
+    input  logic                                drain_reading_i,
+    input  logic                                drain_half_i,
+    input  logic            [   ACC_ADDR_W-1:0] drain_next_addr_i,
+    output tcn_tile_t       [       HALVES-1:0] half_tile_o,
+    output tcn_merge_item_t                     item_o,
+    output logic                                idle_o
 );
 
-
   logic active_q;
-  logic ref_slot_q;
-  logic alt_slot_q;
   logic half_q;
   logic [PASS_W-1:0] pass_q;
   logic [TILE_Y_W-1:0] row_q;
@@ -59,8 +49,7 @@ module tcn_merge_pass
 
   assign tile_width = half_tile_q[half_q].width;
   assign tile_height = half_tile_q[half_q].height;
-  assign start = !active_q && tile_valid_i && ref_full_i[ref_slot_q] && alt_full_i[alt_slot_q] &&
-                 !accumulating_q[half_q] &&
+  assign start = !active_q && tile_valid_i && !accumulating_q[half_q] &&
                  (!drain_pending_i[half_q] || (drain_reading_i && (drain_half_i == half_q)));
   assign tile_ready_o = start;
 
@@ -77,17 +66,11 @@ module tcn_merge_pass
   // the half and wait until the drain is through.
   assign follows_drain = first_pass && !tile_last && drain_reading_i && (drain_half_i == half_q) &&
                          (addr < drain_next_addr_i);
-  assign issue = active_q && alt_full_i[alt_slot_q] && (!drain_pending_i[half_q] || follows_drain);
+  assign issue = active_q && window_ready_i && (!drain_pending_i[half_q] || follows_drain);
 
   assign read_o = issue;
-  assign read_ref_slot_o = ref_slot_q;
-  assign read_alt_slot_o = alt_slot_q;
-  assign read_row_o = row_q;
-  assign read_pair_o = pair_q;
-  assign ref_release_o = issue && tile_last;
-  assign ref_release_slot_o = ref_slot_q;
-  assign alt_release_o = issue && last_pair && last_row;
-  assign alt_release_slot_o = alt_slot_q;
+  assign read_offset_o = pair_q[PAIR_OFFSET_W-1:0];
+  assign read_row_end_o = last_pair;
   assign half_tile_o = half_tile_q;
   assign idle_o = !active_q && (accumulating_q == '0);
 
@@ -108,21 +91,17 @@ module tcn_merge_pass
   // pass and pixel position
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= 1'b0;
-      ref_slot_q <= 1'b0;
-      alt_slot_q <= 1'b0;
-      half_q     <= 1'b0;
-      pass_q     <= '0;
-      row_q      <= '0;
-      pair_q     <= '0;
+      active_q <= 1'b0;
+      half_q   <= 1'b0;
+      pass_q   <= '0;
+      row_q    <= '0;
+      pair_q   <= '0;
     end else if (flush_i) begin
-      active_q   <= 1'b0;
-      ref_slot_q <= 1'b0;
-      alt_slot_q <= 1'b0;
-      half_q     <= 1'b0;
-      pass_q     <= '0;
-      row_q      <= '0;
-      pair_q     <= '0;
+      active_q <= 1'b0;
+      half_q   <= 1'b0;
+      pass_q   <= '0;
+      row_q    <= '0;
+      pair_q   <= '0;
     end else if (start) begin
       active_q <= 1'b1;
       pass_q   <= '0;
@@ -134,13 +113,11 @@ module tcn_merge_pass
         row_q <= last_row ? '0 : row_q + 1'b1;
       end
       if (last_pair && last_row) begin
-        pass_q     <= pass_q + 1'b1;
-        alt_slot_q <= !alt_slot_q;
+        pass_q <= pass_q + 1'b1;
       end
       if (tile_last) begin
-        active_q   <= 1'b0;
-        ref_slot_q <= !ref_slot_q;
-        half_q     <= !half_q;
+        active_q <= 1'b0;
+        half_q   <= !half_q;
       end
     end
   end

@@ -6,25 +6,30 @@ package tcn_merge_pkg;
   localparam int unsigned HALVES = 2;
   localparam int unsigned SLOTS = 2;
   localparam int unsigned TILE_PAIRS = TILE / LANES;
-  localparam int unsigned WIN_PAIRS = WIN / LANES;
   localparam int unsigned ACC_DEPTH = TILE * TILE_PAIRS;
   localparam int unsigned ACC_ADDR_W = $clog2(ACC_DEPTH);
   localparam int unsigned TILE_Y_W = $clog2(TILE);
   localparam int unsigned TILE_PAIR_W = $clog2(TILE_PAIRS);
   localparam int unsigned PASS_W = $clog2(MAX_ALTS);
 
-  // window banks
+  // window banks, one word is a fetched beat of four pairs
   localparam int unsigned ROW_BANKS = 6;
-  localparam int unsigned PAIR_BANKS = 4;
-  localparam int unsigned BANK_PAIR_WORDS = 5;
+  localparam int unsigned ROW_BANK_W = $clog2(ROW_BANKS);
+  localparam int unsigned ROW_WORDS = WIN_BEATS_PER_ROW;
+  localparam int unsigned WORD_PAIRS = WIN_PX_PER_BEAT / LANES;
+  localparam int unsigned WORD_INDEX_W = $clog2(ROW_WORDS);
+  localparam int unsigned PAIR_OFFSET_W = $clog2(WORD_PAIRS);
   localparam int unsigned BANK_SLOT_WORDS = 32;
   localparam int unsigned BANK_DEPTH = SLOTS * BANK_SLOT_WORDS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned WINDOW_FIFO_DEPTH = 4;
+  localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOW_FIFO_DEPTH + 1);
   localparam int unsigned TAP_ROWS = 3;
   localparam int unsigned TAP_PAIRS = 3;
   localparam int unsigned TAPS = 9;
   localparam int unsigned CENTER_TAP = 4;
   localparam int unsigned PAIR_W = LANES * PIX_W;
+  localparam int unsigned WORD_W = WORD_PAIRS * PAIR_W;
 
   // weight arithmetic
   localparam int unsigned TAP_SUM_W = 16;
@@ -44,12 +49,14 @@ package tcn_merge_pkg;
   localparam int unsigned CONTRIB_W = SCALED_W + WEIGHT_W;
 
   // pipeline depths, counted in register stages
-  localparam int unsigned WINDOW_LATENCY = 2;
+  localparam int unsigned WINDOW_LATENCY = 1;
   localparam int unsigned WEIGHT_LATENCY = 15;
   localparam int unsigned ISSUE_LATENCY = WINDOW_LATENCY + WEIGHT_LATENCY;
   localparam int unsigned NORM_LATENCY = 17;
 
   typedef logic [TAPS-1:0][PIX_W-1:0] tcn_taps_t;
+  typedef logic [WORD_PAIRS-1:0][PAIR_W-1:0] tcn_word_t;
+  typedef logic [TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] tcn_tap_window_t;
 
   typedef struct packed {
     logic signed [ACC_W-1:0] sum;

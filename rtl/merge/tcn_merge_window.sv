@@ -2,73 +2,51 @@ module tcn_merge_window
   import tcn_pkg::*;
   import tcn_merge_pkg::*;
 (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  logic                                                       flush_i,
-    input  logic          [    COUNT_W-1:0]                            frames_i,
-    input  logic                                                       win_valid_i,
-    output logic                                                       win_ready_o,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  logic            [      COUNT_W-1:0] frames_i,
+    input  logic                                win_valid_i,
+    output logic                                win_ready_o,
     // verilator lint_off UNUSEDSIGNAL
     // window ends come from the beat count, the checker compares frame and last
-    input  tcn_win_beat_t                                              win_i,
+    input  tcn_win_beat_t                       win_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic          [      SLOTS-1:0]                            ref_full_o,
-    output logic          [      SLOTS-1:0]                            alt_full_o,
-    output logic                                                       loading_o,
-    input  logic                                                       ref_release_i,
-    input  logic                                                       ref_release_slot_i,
-    input  logic                                                       alt_release_i,
-    input  logic                                                       alt_release_slot_i,
-    input  logic                                                       read_i,
-    input  logic                                                       read_ref_slot_i,
-    input  logic                                                       read_alt_slot_i,
-    input  logic          [   TILE_Y_W-1:0]                            read_row_i,
-    input  logic          [TILE_PAIR_W-1:0]                            read_pair_i,
-    output logic          [   TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] ref_taps_o,
-    output logic          [   TAP_ROWS-1:0][TAP_PAIRS-1:0][PAIR_W-1:0] alt_taps_o
+    output logic            [        SLOTS-1:0] ref_full_o,
+    output logic            [        SLOTS-1:0] alt_full_o,
+    output logic                                loading_o,
+    input  logic                                tile_valid_i,
+    input  logic            [   TILE_DIM_W-1:0] tile_width_i,
+    input  logic            [   TILE_DIM_W-1:0] tile_height_i,
+    input  logic                                handoff_ready_i,
+    output logic                                tile_take_o,
+    output logic                                fetch_idle_o,
+    output logic                                ready_o,
+    input  logic                                read_i,
+    input  logic            [PAIR_OFFSET_W-1:0] read_offset_i,
+    input  logic                                read_row_end_i,
+    output tcn_tap_window_t                     ref_taps_o,
+    output tcn_tap_window_t                     alt_taps_o
 );
 
   localparam int unsigned RowW = $clog2(WIN);
   localparam int unsigned BeatW = $clog2(WIN_BEATS_PER_ROW);
-  localparam int unsigned RowBankW = $clog2(ROW_BANKS);
-  localparam int unsigned PairBankW = $clog2(PAIR_BANKS);
-  localparam int unsigned WordW = BANK_ADDR_W - 1;
-  localparam int unsigned HalfRowW = RowW - 1;
-  localparam int unsigned BankRowW = 3;
-  localparam int unsigned PairWordW = 3;
+  localparam int unsigned BaseW = BANK_ADDR_W - 1;
+  localparam int unsigned WindowPairs = 2 * WORD_PAIRS;
+  localparam int unsigned WindowPairW = $clog2(WindowPairs);
 
-  // row bank holds rows of one parity whose half row index is equal mod 3
-  function automatic logic [RowBankW-1:0] row_bank(logic parity, logic [HalfRowW-1:0] half_row);
-    logic [RowBankW-1:0] bank;
-    bank = '0;
-    for (int i = 0; i < WIN / 2; i++) begin
-      if (half_row == HalfRowW'(i)) begin
-        bank = RowBankW'(i % 3);
-      end
-    end
-    return parity ? bank + RowBankW'(3) : bank;
-  endfunction
-
-  function automatic logic [BankRowW-1:0] bank_row(logic [HalfRowW-1:0] half_row);
-    logic [BankRowW-1:0] row;
-    row = '0;
-    for (int i = 0; i < WIN / 2; i++) begin
-      if (half_row == HalfRowW'(i)) begin
-        row = BankRowW'(i / 3);
-      end
-    end
-    return row;
-  endfunction
-
-  function automatic logic [WordW-1:0] bank_word(logic [BankRowW-1:0] row,
-                                                 logic [PairWordW-1:0] column_word);
-    return WordW'(row) * WordW'(BANK_PAIR_WORDS) + WordW'(column_word);
-  endfunction
+  // words of the three tap rows, reference and alternate
+  typedef struct packed {
+    tcn_word_t [TAP_ROWS-1:0] ref_row;
+    tcn_word_t [TAP_ROWS-1:0] alt_row;
+  } entry_t;
 
   // loader position
   logic [COUNT_W-1:0] window_q;
   logic [RowW-1:0] row_q;
   logic [BeatW-1:0] beat_q;
+  logic [ROW_BANK_W-1:0] load_bank_q;
+  logic [BaseW-1:0] load_base_q;
   logic load_ref_slot_q;
   logic load_alt_slot_q;
   logic [SLOTS-1:0] ref_full_q;
@@ -92,18 +70,31 @@ module tcn_merge_window
       window_q        <= '0;
       row_q           <= '0;
       beat_q          <= '0;
+      load_bank_q     <= '0;
+      load_base_q     <= '0;
       load_ref_slot_q <= 1'b0;
       load_alt_slot_q <= 1'b0;
     end else if (flush_i) begin
       window_q        <= '0;
       row_q           <= '0;
       beat_q          <= '0;
+      load_bank_q     <= '0;
+      load_base_q     <= '0;
       load_ref_slot_q <= 1'b0;
       load_alt_slot_q <= 1'b0;
     end else if (accept) begin
       beat_q <= row_end ? '0 : beat_q + 1'b1;
       if (row_end) begin
         row_q <= window_end ? '0 : row_q + 1'b1;
+        if (window_end) begin
+          load_bank_q <= '0;
+          load_base_q <= '0;
+        end else if (load_bank_q == ROW_BANK_W'(ROW_BANKS - 1)) begin
+          load_bank_q <= '0;
+          load_base_q <= load_base_q + BaseW'(ROW_WORDS);
+        end else begin
+          load_bank_q <= load_bank_q + 1'b1;
+        end
       end
       if (window_end) begin
         window_q <= (window_q == frames_i - 1'b1) ? '0 : window_q + 1'b1;
@@ -116,6 +107,92 @@ module tcn_merge_window
     end
   end
 
+  // fetch position, one word of each tap row per step
+  logic fetch_active_q;
+  logic fetch_ref_slot_q;
+  logic fetch_alt_slot_q;
+  logic [PASS_W-1:0] fetch_pass_q;
+  logic [TILE_Y_W-1:0] fetch_row_q;
+  logic [TILE_Y_W-1:0] fetch_last_row_q;
+  logic [WORD_INDEX_W-1:0] fetch_word_q;
+  logic [WORD_INDEX_W-1:0] fetch_last_word_q;
+  logic [ROW_BANK_W-1:0] fetch_bank_q;
+  logic [BaseW-1:0] fetch_base_q;
+  logic [WINDOW_COUNT_W-1:0] count_q;
+  logic fetch_q;
+  logic fetch;
+  logic fetch_word_end;
+  logic fetch_row_end;
+  logic fetch_pass_end;
+  logic ref_release;
+  logic alt_release;
+  logic [TILE_DIM_W-1:0] last_pair_index;
+
+  assign tile_take_o = !fetch_active_q && tile_valid_i && handoff_ready_i;
+  assign fetch = fetch_active_q && ref_full_q[fetch_ref_slot_q] && alt_full_q[fetch_alt_slot_q] &&
+                 ((count_q + WINDOW_COUNT_W'(fetch_q)) < WINDOW_COUNT_W'(WINDOW_FIFO_DEPTH));
+  assign fetch_word_end = (fetch_word_q == fetch_last_word_q);
+  assign fetch_row_end = fetch_word_end && (fetch_row_q == fetch_last_row_q);
+  assign fetch_pass_end = fetch_row_end && (COUNT_W'(fetch_pass_q) == frames_i - COUNT_W'(2));
+  assign alt_release = fetch && fetch_row_end;
+  assign ref_release = fetch && fetch_pass_end;
+  assign fetch_idle_o = !fetch_active_q && !fetch_q && (count_q == '0);
+
+  // a row is fetched up to the word after the one holding its last pair
+  assign last_pair_index = (tile_width_i >> 1) - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_active_q   <= 1'b0;
+      fetch_ref_slot_q <= 1'b0;
+      fetch_alt_slot_q <= 1'b0;
+      fetch_pass_q     <= '0;
+      fetch_row_q      <= '0;
+      fetch_word_q     <= '0;
+      fetch_bank_q     <= '0;
+      fetch_base_q     <= '0;
+    end else if (flush_i) begin
+      fetch_active_q   <= 1'b0;
+      fetch_ref_slot_q <= 1'b0;
+      fetch_alt_slot_q <= 1'b0;
+      fetch_pass_q     <= '0;
+      fetch_row_q      <= '0;
+      fetch_word_q     <= '0;
+      fetch_bank_q     <= '0;
+      fetch_base_q     <= '0;
+    end else if (tile_take_o) begin
+      fetch_active_q <= 1'b1;
+    end else if (fetch) begin
+      fetch_word_q <= fetch_word_end ? '0 : fetch_word_q + 1'b1;
+      if (fetch_row_end) begin
+        fetch_row_q      <= '0;
+        fetch_bank_q     <= '0;
+        fetch_base_q     <= '0;
+        fetch_pass_q     <= fetch_pass_end ? '0 : fetch_pass_q + 1'b1;
+        fetch_alt_slot_q <= !fetch_alt_slot_q;
+      end else if (fetch_word_end) begin
+        fetch_row_q <= fetch_row_q + 1'b1;
+        if (fetch_bank_q == ROW_BANK_W'(ROW_BANKS - 1)) begin
+          fetch_bank_q <= '0;
+          fetch_base_q <= fetch_base_q + BaseW'(ROW_WORDS);
+        end else begin
+          fetch_bank_q <= fetch_bank_q + 1'b1;
+        end
+      end
+      if (fetch_pass_end) begin
+        fetch_active_q   <= 1'b0;
+        fetch_ref_slot_q <= !fetch_ref_slot_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tile_take_o) begin
+      fetch_last_row_q  <= TILE_Y_W'(tile_height_i - 1'b1);
+      fetch_last_word_q <= WORD_INDEX_W'(last_pair_index >> PAIR_OFFSET_W) + 1'b1;
+    end
+  end
+
   // slot occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,11 +202,11 @@ module tcn_merge_window
       ref_full_q <= '0;
       alt_full_q <= '0;
     end else begin
-      if (ref_release_i) begin
-        ref_full_q[ref_release_slot_i] <= 1'b0;
+      if (ref_release) begin
+        ref_full_q[fetch_ref_slot_q] <= 1'b0;
       end
-      if (alt_release_i) begin
-        alt_full_q[alt_release_slot_i] <= 1'b0;
+      if (alt_release) begin
+        alt_full_q[fetch_alt_slot_q] <= 1'b0;
       end
       if (accept && window_end) begin
         if (loading_ref) begin
@@ -141,120 +218,172 @@ module tcn_merge_window
     end
   end
 
-  // write side
-  logic [RowBankW-1:0] write_row_bank;
-  logic [BANK_ADDR_W-1:0] write_addr;
-  logic [PAIR_BANKS-1:0] write_pair_en;
-
-  always_comb begin
-    write_row_bank = row_bank(row_q[0], row_q[RowW-1:1]);
-    write_addr = {
-      loading_ref ? load_ref_slot_q : load_alt_slot_q,
-      bank_word(bank_row(row_q[RowW-1:1]), PairWordW'(beat_q))
-    };
-    for (int c = 0; c < PAIR_BANKS; c++) begin
-      write_pair_en[c] = (PAIR_BANKS * int'(beat_q) + c) < WIN_PAIRS;
-    end
-  end
-
-  // read side
-  logic [TAP_ROWS-1:0][RowBankW-1:0] tap_row_bank;
-  logic [TAP_ROWS-1:0][BankRowW-1:0] tap_bank_row;
-  logic [TAP_PAIRS-1:0][PairBankW-1:0] tap_pair_bank;
-  logic [TAP_PAIRS-1:0][PairWordW-1:0] tap_word;
-  logic [ROW_BANKS-1:0][PAIR_BANKS-1:0] read_en;
-  logic [ROW_BANKS-1:0][PAIR_BANKS-1:0][WordW-1:0] read_word;
+  // tap rows y, y + 2 and y + 4 of the window always sit in different banks
+  logic [TAP_ROWS-1:0][ROW_BANK_W-1:0] tap_bank;
+  logic [TAP_ROWS-1:0][BaseW-1:0] tap_word;
+  logic [ROW_BANKS-1:0] read_en;
+  logic [ROW_BANKS-1:0][BaseW-1:0] read_word;
 
   always_comb begin
     for (int j = 0; j < TAP_ROWS; j++) begin
-      logic [HalfRowW-1:0] half_row;
-      half_row = HalfRowW'(read_row_i[TILE_Y_W-1:1]) + HalfRowW'(j);
-      tap_row_bank[j] = row_bank(read_row_i[0], half_row);
-      tap_bank_row[j] = bank_row(half_row);
-    end
-    for (int k = 0; k < TAP_PAIRS; k++) begin
-      logic [TILE_PAIR_W:0] pair;
-      pair = (TILE_PAIR_W + 1)'(read_pair_i) + (TILE_PAIR_W + 1)'(k);
-      tap_pair_bank[k] = pair[PairBankW-1:0];
-      tap_word[k] = PairWordW'(pair[TILE_PAIR_W:PairBankW]);
+      logic [ROW_BANK_W:0] bank;
+      bank = (ROW_BANK_W + 1)'(fetch_bank_q) + (ROW_BANK_W + 1)'(2 * j);
+      if (bank >= (ROW_BANK_W + 1)'(ROW_BANKS)) begin
+        tap_bank[j] = ROW_BANK_W'(bank - (ROW_BANK_W + 1)'(ROW_BANKS));
+        tap_word[j] = fetch_base_q + BaseW'(ROW_WORDS) + BaseW'(fetch_word_q);
+      end else begin
+        tap_bank[j] = ROW_BANK_W'(bank);
+        tap_word[j] = fetch_base_q + BaseW'(fetch_word_q);
+      end
     end
     read_en   = '0;
     read_word = '0;
     for (int j = 0; j < TAP_ROWS; j++) begin
-      for (int k = 0; k < TAP_PAIRS; k++) begin
-        read_en[tap_row_bank[j]][tap_pair_bank[k]]   = read_i;
-        read_word[tap_row_bank[j]][tap_pair_bank[k]] = bank_word(tap_bank_row[j], tap_word[k]);
+      read_en[tap_bank[j]]   = fetch;
+      read_word[tap_bank[j]] = tap_word[j];
+    end
+  end
+
+  logic [BANK_ADDR_W-1:0] write_addr;
+  tcn_word_t [ROW_BANKS-1:0] ref_rdata;
+  tcn_word_t [ROW_BANKS-1:0] alt_rdata;
+
+  assign write_addr = {
+    loading_ref ? load_ref_slot_q : load_alt_slot_q, load_base_q + BaseW'(beat_q)
+  };
+
+  for (genvar b = 0; b < ROW_BANKS; b++) begin : gen_bank
+    logic write_en;
+
+    assign write_en = accept && (load_bank_q == ROW_BANK_W'(b));
+
+    tcn_sram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W),
+        .MACRO(1'b1)
+    ) u_ref_bank (
+        .clk_i  (clk_i),
+        .we_i   (write_en && loading_ref),
+        .waddr_i(write_addr),
+        .wdata_i(win_i.px),
+        .re_i   (read_en[b]),
+        .raddr_i({fetch_ref_slot_q, read_word[b]}),
+        .rdata_o(ref_rdata[b])
+    );
+
+    tcn_sram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W),
+        .MACRO(1'b1)
+    ) u_alt_bank (
+        .clk_i  (clk_i),
+        .we_i   (write_en && !loading_ref),
+        .waddr_i(write_addr),
+        .wdata_i(win_i.px),
+        .re_i   (read_en[b]),
+        .raddr_i({fetch_alt_slot_q, read_word[b]}),
+        .rdata_o(alt_rdata[b])
+    );
+  end
+
+  // bank outputs in tap row order
+  logic [TAP_ROWS-1:0][ROW_BANK_W-1:0] tap_bank_q;
+  entry_t fetched;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= 1'b0;
+    end else if (flush_i) begin
+      fetch_q <= 1'b0;
+    end else begin
+      fetch_q <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      tap_bank_q <= tap_bank;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < TAP_ROWS; j++) begin
+      fetched.ref_row[j] = ref_rdata[tap_bank_q[j]];
+      fetched.alt_row[j] = alt_rdata[tap_bank_q[j]];
+    end
+  end
+
+  // word queue, entry 0 holds the pass's current word and entry 1 the next.
+  // the last pair of a row drops both, so the next row starts on its first two words.
+  entry_t [WINDOW_FIFO_DEPTH-1:0] entry_q;
+  logic [1:0] pop;
+  logic [WINDOW_COUNT_W-1:0] kept;
+
+  always_comb begin
+    pop = '0;
+    if (read_i) begin
+      if (read_row_end_i) begin
+        pop = 2'd2;
+      end else if (read_offset_i == PAIR_OFFSET_W'(WORD_PAIRS - 1)) begin
+        pop = 2'd1;
+      end
+    end
+    kept = count_q - WINDOW_COUNT_W'(pop);
+  end
+
+  assign ready_o = (count_q >= WINDOW_COUNT_W'(2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (flush_i) begin
+      count_q <= '0;
+    end else begin
+      count_q <= kept + WINDOW_COUNT_W'(fetch_q);
+    end
+  end
+
+  for (genvar e = 0; e < WINDOW_FIFO_DEPTH; e++) begin : gen_entry
+    logic   load;
+    entry_t shifted;
+
+    always_comb begin
+      shifted = entry_q[e];
+      if ((pop == 2'd1) && (e + 1 < WINDOW_FIFO_DEPTH)) begin
+        shifted = entry_q[(e+1)%WINDOW_FIFO_DEPTH];
+      end else if ((pop == 2'd2) && (e + 2 < WINDOW_FIFO_DEPTH)) begin
+        shifted = entry_q[(e+2)%WINDOW_FIFO_DEPTH];
+      end
+    end
+
+    assign load = fetch_q && (kept == WINDOW_COUNT_W'(e));
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        entry_q[e] <= fetched;
+      end else if (pop != '0) begin
+        entry_q[e] <= shifted;
       end
     end
   end
 
-  logic [ROW_BANKS-1:0][PAIR_BANKS-1:0][PAIR_W-1:0] ref_rdata;
-  logic [ROW_BANKS-1:0][PAIR_BANKS-1:0][PAIR_W-1:0] alt_rdata;
+  // taps of the current pair, three pairs starting at its offset in the two words
+  logic [TAP_ROWS-1:0][WindowPairs-1:0][PAIR_W-1:0] ref_pairs;
+  logic [TAP_ROWS-1:0][WindowPairs-1:0][PAIR_W-1:0] alt_pairs;
 
-  for (genvar rb = 0; rb < ROW_BANKS; rb++) begin : gen_row_bank
-    for (genvar cb = 0; cb < PAIR_BANKS; cb++) begin : gen_pair_bank
-      logic [PAIR_W-1:0] write_data;
-      logic write_en;
-
-      assign write_data = {win_i.px[2*cb+1], win_i.px[2*cb]};
-      assign write_en   = accept && write_pair_en[cb] && (write_row_bank == RowBankW'(rb));
-
-      tcn_sram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(PAIR_W)
-      ) u_ref_bank (
-          .clk_i  (clk_i),
-          .we_i   (write_en && loading_ref),
-          .waddr_i(write_addr),
-          .wdata_i(write_data),
-          .re_i   (read_en[rb][cb]),
-          .raddr_i({read_ref_slot_i, read_word[rb][cb]}),
-          .rdata_o(ref_rdata[rb][cb])
-      );
-
-      tcn_sram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(PAIR_W)
-      ) u_alt_bank (
-          .clk_i  (clk_i),
-          .we_i   (write_en && !loading_ref),
-          .waddr_i(write_addr),
-          .wdata_i(write_data),
-          .re_i   (read_en[rb][cb]),
-          .raddr_i({read_alt_slot_i, read_word[rb][cb]}),
-          .rdata_o(alt_rdata[rb][cb])
-      );
-    end
-  end
-
-  // route bank outputs to tap positions
-  logic read_s1;
-  logic [TAP_ROWS-1:0][RowBankW-1:0] tap_row_bank_s1;
-  logic [TAP_PAIRS-1:0][PairBankW-1:0] tap_pair_bank_s1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_s1 <= 1'b0;
-    end else if (flush_i) begin
-      read_s1 <= 1'b0;
-    end else begin
-      read_s1 <= read_i;
+  always_comb begin
+    for (int j = 0; j < TAP_ROWS; j++) begin
+      ref_pairs[j] = {entry_q[1].ref_row[j], entry_q[0].ref_row[j]};
+      alt_pairs[j] = {entry_q[1].alt_row[j], entry_q[0].alt_row[j]};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_i) begin
-      tap_row_bank_s1  <= tap_row_bank;
-      tap_pair_bank_s1 <= tap_pair_bank;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_s1) begin
       for (int j = 0; j < TAP_ROWS; j++) begin
         for (int k = 0; k < TAP_PAIRS; k++) begin
-          ref_taps_o[j][k] <= ref_rdata[tap_row_bank_s1[j]][tap_pair_bank_s1[k]];
-          alt_taps_o[j][k] <= alt_rdata[tap_row_bank_s1[j]][tap_pair_bank_s1[k]];
+          ref_taps_o[j][k] <= ref_pairs[j][WindowPairW'(read_offset_i)+WindowPairW'(k)];
+          alt_taps_o[j][k] <= alt_pairs[j][WindowPairW'(read_offset_i)+WindowPairW'(k)];
         end
       end
     end
