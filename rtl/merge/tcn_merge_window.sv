@@ -119,6 +119,8 @@ module tcn_merge_window
   logic [ROW_BANK_W-1:0] fetch_bank_q;
   logic [BaseW-1:0] fetch_base_q;
   logic [WINDOW_COUNT_W-1:0] count_q;
+  logic [WINDOW_COUNT_W-1:0] kept;
+  logic [1:0] pop;
   logic fetch_q;
   logic fetch;
   logic fetch_word_end;
@@ -129,8 +131,9 @@ module tcn_merge_window
   logic [TILE_DIM_W-1:0] last_pair_index;
 
   assign tile_take_o = !fetch_active_q && tile_valid_i && handoff_ready_i;
+  // words that leave the queue in this cycle count as free, so that short rows need no bubble
   assign fetch = fetch_active_q && ref_full_q[fetch_ref_slot_q] && alt_full_q[fetch_alt_slot_q] &&
-                 ((count_q + WINDOW_COUNT_W'(fetch_q)) < WINDOW_COUNT_W'(WINDOW_FIFO_DEPTH));
+                 ((kept + WINDOW_COUNT_W'(fetch_q)) < WINDOW_COUNT_W'(WINDOW_FIFO_DEPTH));
   assign fetch_word_end = (fetch_word_q == fetch_last_word_q);
   assign fetch_row_end = fetch_word_end && (fetch_row_q == fetch_last_row_q);
   assign fetch_pass_end = fetch_row_end && (COUNT_W'(fetch_pass_q) == frames_i - COUNT_W'(2));
@@ -316,8 +319,6 @@ module tcn_merge_window
   // word queue, entry 0 holds the pass's current word and entry 1 the next.
   // the last pair of a row drops both, so the next row starts on its first two words.
   entry_t [WINDOW_FIFO_DEPTH-1:0] entry_q;
-  logic [1:0] pop;
-  logic [WINDOW_COUNT_W-1:0] kept;
 
   always_comb begin
     pop = '0;

@@ -4,6 +4,7 @@ module tb_merge;
 
   localparam int unsigned Win = WIN;
   localparam longint OutMax = (64'sd1 << OUT_W) - 1;
+  localparam int NarrowRowExtra = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -636,6 +637,10 @@ module tb_merge;
           width  = 2;
           height = 2;
         end
+        // every width in turn, so each pair offset ends a row
+        if (partial == 3) begin
+          width = 2 * (1 + t % 16);
+        end
       end
       request(OpFill, scene, (clip_case == 3) ? 3000 : 2500, amplitude);
       request(OpTile, t, t % cols, t / cols, width, height, t == tiles - 1);
@@ -710,6 +715,48 @@ module tb_merge;
     end
   endtask
 
+  // row lengths inside a pass, where the windows are loaded and only the fetch can stall
+  longint row_start_cycle = -1;
+  int     row_start_pass = 0;
+  int     row_extra_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pass.issue && (u_dut.u_pass.pair_q == '0)) begin
+      if (row_start_cycle >= 0 && u_dut.u_pass.row_q != '0 &&
+          int'(u_dut.u_pass.pass_q) == row_start_pass) begin
+        int extra;
+        extra = int'(cycle - row_start_cycle) - int'(u_dut.u_pass.tile_width >> 1);
+        if (extra > row_extra_max) row_extra_max = extra;
+      end
+      row_start_cycle <= cycle;
+      row_start_pass  <= int'(u_dut.u_pass.pass_q);
+    end
+  end
+
+  // a row of one pair takes two cycles, wider rows one cycle a pair
+  task automatic run_narrow(int frames, int width);
+    int tiles;
+    int start_errors;
+    tiles = 6;
+    start_errors = errors;
+    win_gap_pct = 0;
+    tile_gap_pct = 0;
+    ready_pct = 100;
+    row_extra_max = 0;
+    make_job(frames, MODE_BRACKET, 1'b1);
+    start_job();
+    for (int t = 0; t < tiles; t++) begin
+      request(OpFill, SceneNoisy, 2500, 40);
+      request(OpTile, t, t, 0, width, 32, t == tiles - 1);
+    end
+    wait_done(400000);
+    if (row_extra_max > ((width == 2) ? NarrowRowExtra : 0)) begin
+      fail($sformatf("rows of %0d pairs take %0d cycles more", width / 2, row_extra_max));
+    end
+    $display("%-28s frames %0d width %0d: %0d extra cycles per row: %0s", "narrow tiles", frames,
+             width, row_extra_max, (errors == start_errors) ? "ok" : "FAILED");
+  endtask
+
   // flush in the middle of a tile, then a clean job
   task automatic run_flush(int delay);
     make_job(3, MODE_BRACKET, 1'b1);
@@ -772,6 +819,8 @@ module tb_merge;
       '{"partial tiles, no stalls", 4, MODE_BRACKET, 16, 1, 1, SceneNoisy, 40, 0, 0, 0, 100},
       '{"partial tiles, backpressure", 3, MODE_BRACKET, 16, 1, 1, SceneNoisy, 40, 2, 0, 0, 30},
       '{"partial tiles, burst", 5, MODE_BURST, 10, 1, 1, SceneNoisy, 40, 1, 5, 5, 50},
+      '{"every tile width", 3, MODE_BRACKET, 32, 3, 1, SceneNoisy, 40, 0, 10, 10, 90},
+      '{"every tile width, no stalls", 2, MODE_BRACKET, 16, 3, 1, SceneNoisy, 40, 2, 0, 0, 100},
       '{"2x2 tiles, preloaded windows", 4, MODE_BRACKET, 6, 2, 1, SceneNoisy, 40, 0, 0, 0, 100},
       '{"2x2 tiles, preloaded, clipped", 3, MODE_BRACKET, 6, 2, 1, SceneNoisy, 40, 2, 0, 0, 100},
       // a flush entry gives the flush delay in place of the tile count
@@ -794,6 +843,7 @@ module tb_merge;
   };
 
   int throughput_frames[] = '{2, 4, 8};
+  int narrow_widths[] = '{2, 4, 6, 8, 10, 12, 14};
 
   initial begin
     int seed;
@@ -821,6 +871,10 @@ module tb_merge;
 
     foreach (throughput_frames[i]) begin
       run_throughput(throughput_frames[i]);
+    end
+    foreach (narrow_widths[i]) begin
+      run_narrow(2, narrow_widths[i]);
+      run_narrow(4, narrow_widths[i]);
     end
     // the model must have met every clip situation
     $display("model pixels: %0d alternate clipped, %0d reference clipped, %0d fallback",
