@@ -203,8 +203,7 @@ module tcn_merge_drain
     beat.last = last_q[Latency];
   end
 
-  tcn_fifo #(
-      .T    (tcn_px_beat_t),
+  tcn_merge_out_fifo #(
       .DEPTH(FifoDepth)
   ) u_fifo (
       .clk_i      (clk_i),
