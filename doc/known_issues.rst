@@ -107,6 +107,11 @@ Weaknesses
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.
+   * - RAM read hold in the merge
+     - The ASAP7 1R1W wrapper keeps the last word read in a hold register as
+       wide as the RAM. In the merge that is about 1,400 flops over 15
+       instances, although the merge registers every read in the next cycle
+       and never relies on the hold.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. No test reaches that state.

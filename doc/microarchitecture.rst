@@ -160,6 +160,70 @@ FIFO has room for every read in flight, so the filter pipeline never stalls.
 A rectangle's scan takes ``width * height / 2`` cycles, which averages to the
 merge's 512 cycles per tile along a tile row.
 
+Merge
+-----
+
+The merge keeps two reference and two alternate window slots. Beats are
+written as they arrive: window row ``r`` goes to row bank ``r mod 6`` of its
+kind, at word ``5 * (r div 6) + b`` of the slot's half of the bank, where
+``b`` is the beat. The reference and the alternates have separate banks
+because a pass reads both in every cycle.
+
+A fetch sequencer takes each tile header, hands it on to the pass sequencer
+through a two-entry FIFO, and walks the tile's passes and rows ahead of the
+pass. One fetch step reads word ``w`` of window rows ``y``, ``y + 2`` and
+``y + 4``, the tap rows of output row ``y``, from the reference slot and
+from the current alternate slot. The three rows always lie in different
+banks, so the six reads go out in one cycle. For a tile ``P`` pairs wide a
+row is fetched from word 0 to word ``(P - 1) div 4 + 1``. The words enter a
+four-entry queue. Pair ``p`` of a row takes its 3x3 taps of both lanes from
+the first two entries, which hold words ``p div 4`` and ``p div 4 + 1``, and
+registers them for the weight stage. The queue drops one entry after the
+fourth pair of each word and two entries after the last pair of a row. The
+fetch counts entries that leave in the same cycle as free, so every row of
+two or more pairs takes one cycle per pair, and a full tile of an ``N``-frame
+job takes ``(N - 1) x 512`` cycles plus at most four. A row of one pair
+takes two cycles. A slot is released when its last word has been fetched,
+and fetching for the next tile starts once both of its slots are loaded.
+
+Every large array sits in a 1R1W RAM:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 15 40
+
+   * - Store
+     - Words x bits
+     - Instances
+     - Use
+   * - Window bank
+     - 64 x 96
+     - 12
+     - six row banks each for the reference and the alternate, two slots
+       of 30 words per bank, forced to macros
+   * - Accumulator
+     - 512 x 96
+     - 2
+     - one per half, the sum and weight sum of both lanes of a pair
+   * - Output FIFO
+     - 32 x 65
+     - 1
+     - normalized pairs waiting for the pixel channel, forced to a macro
+
+The accumulator reads a word when its pair leaves the weight stage and
+writes it back three cycles later. The newest of the writes still on the
+way to the RAM replaces the read data. The drain reads a finished half
+only while the output FIFO has room for every read in flight. The next
+tile's first pass may write into a half that is still draining, as long as
+it stays behind the drain reads. The FIFO reads ahead from its RAM into two
+output registers, so it passes one pair per cycle.
+
+The word queue (four entries of 576 bits), the tap registers, the two
+header FIFOs, the statistics sums and the pipeline registers of the weight
+stage and the normalizer stay flops. The weight stage's delay lines for the
+scaled values are 550 bits per lane with a fixed latency, smaller than a
+macro.
+
 Estimator ports
 ---------------
 
