@@ -11,6 +11,8 @@ dv/checkers/tcn_motion_est_checker.sv
 dv/checkers/tcn_merge_checker.sv
 dv/checkers/tcn_out_write_checker.sv
 dv/checkers/tcn_denoise_checker.sv
+dv/checkers/tcn_top_order_checker.sv
+dv/checkers/tcn_idle_gate_checker.sv
 dv/tb/tcn_tb_axi_memory.sv
 dv/tb/tcn_tb_pixel_source.sv
 dv/tb/tcn_tb_apb_host.sv
