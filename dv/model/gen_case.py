@@ -338,6 +338,8 @@ class CaseBuilder:
         for address, value in desc.register_writes(r):
             self.write(address, value)
         self.write(r.CTRL, r.CTRL_PUSH, error=outcome.code != model.PUSH_OK)
+        for sub in step.get("then", []):
+            self.after_push(sub, desc)
         self.read(r.PUSH_RESULT, outcome.code, 0xF)
         if outcome.code != model.PUSH_OK:
             self.read(r.IRQ_STATUS, r.IRQ_PUSH_REFUSED, r.IRQ_PUSH_REFUSED)
@@ -346,12 +348,32 @@ class CaseBuilder:
             self.accepted_jobs.append(job)
             self.tags.append((outcome.desc, outcome.tag))
 
-    def stage(self, index):
+    # With a descriptor to compare against, the registers that change are written first.
+    def stage(self, index, order="forward", against=None):
         job = self.jobs[index]
         self.apb.append(f"# stage job {job.index} id {job.desc.job_id:04x}")
-        for address, value in job.desc.register_writes(self.regs):
+        writes = job.desc.register_writes(self.regs)
+        if order == "reverse":
+            writes = writes[::-1]
+        elif order == "shuffle":
+            writes = [writes[n] for n in self.rng.permutation(len(writes))]
+        if against is not None:
+            before = dict(against.register_writes(self.regs))
+            writes.sort(key=lambda write: before.get(write[0]) == write[1])
+        for address, value in writes:
             self.write(address, value)
         return job
+
+    # Accesses that follow a push's CTRL write at once, ahead of its result readback.
+    def after_push(self, sub, pushed):
+        if "curve_until" in sub:
+            self.curve_until(sub)
+        elif "stage" in sub:
+            self.stage(sub["stage"], sub.get("order", "forward"), pushed)
+        elif "delay" in sub:
+            self.apb.append(f"DELAY {sub['delay']}")
+        else:
+            raise KeyError(f"unknown step after a push {sub}")
 
     # A push that lands while the halt drains, with the descriptor staged beforehand.
     def push_while_draining(self, index):
@@ -404,7 +426,8 @@ class CaseBuilder:
         index = len(self.streams)
         self.streams.append(writer)
         self.apb.append(f"STREAM {index}")
-        self.apb.append("STREAM_WAIT")
+        if step.get("wait", True):
+            self.apb.append("STREAM_WAIT")
 
     def wait_done(self, count):
         r = self.regs
@@ -479,6 +502,21 @@ class CaseBuilder:
         if step.get("readback", True):
             for word in range(model.CURVE_WORDS):
                 self.read(self.regs.CURVE_WORD(bank, word), self.model.curve_read(bank, word))
+
+    # Writes to a held bank, repeated across a stage start. Each is refused, so the model's bank
+    # does not change. The settling rule of curve_access is not applied: the writes stop a few
+    # accesses after the named start, long before a job that has just started its merge completes.
+    def curve_until(self, step):
+        bank, word, value = (number(v) for v in step["curve_until"])
+        if not self.model.curve_bank_busy(bank):
+            raise ValueError(f"bank {bank} is named by no queued job")
+        address = self.regs.CURVE_WORD(bank, word)
+        self.apb.append(f"WE_UNTIL {step['at']} {step['count']} {address:03x} "
+                        f"{value & 0xFFFFFFFF:08x} {self.max_cycles}")
+
+    def curve_read(self, bank):
+        for word in range(model.CURVE_WORDS):
+            self.read(self.regs.CURVE_WORD(bank, word), self.model.curve_read(bank, word))
 
     def curve_word(self, step):
         bank, word, value = (number(v) for v in step["curve_word"])
@@ -581,6 +619,12 @@ class CaseBuilder:
                 self.curve(step)
             elif "curve_word" in step:
                 self.curve_word(step)
+            elif "curve_until" in step:
+                self.curve_until(step)
+            elif "curve_read" in step:
+                self.curve_read(step["curve_read"])
+            elif "stream_wait" in step:
+                self.apb.append("STREAM_WAIT")
             else:
                 raise KeyError(f"unknown step {step}")
 

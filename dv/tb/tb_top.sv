@@ -7,6 +7,7 @@ module tb_top;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned ApbMaxWait = 1000;
   localparam int unsigned UnitsIdleCycles = 200;
+  localparam int unsigned UntilExtraWrites = 3;
 
   // a halt cause must be set within 64 cycles of the last response or owed W beat. One more
   // cycle passes before irq_o is sampled high, because the cause is a flop.
@@ -96,6 +97,8 @@ module tb_top;
   longint unsigned mark_cycles[$];
   longint unsigned merge_starts[$];
   longint unsigned merge_dones[$];
+  longint unsigned ingest_starts[$];
+  longint unsigned until_offsets[$];
   longint unsigned max_cycles = 64'd1_000_000;
   bit commands_done;
   bit commands_started;
@@ -290,7 +293,8 @@ module tb_top;
       errors_seen  = 0;
       irq_previous = 1'b0;
     end else begin
-      // merge stage probes
+      // stage probes
+      if (u_dut.jc_in_start) ingest_starts.push_back(cycle);
       if (u_dut.jc_mg_start) begin
         merge_starts.push_back(cycle);
         merge_active = 1'b1;
@@ -556,6 +560,37 @@ module tb_top;
     end
   endtask
 
+  // Refused writes are repeated until the stage has started its COUNT-th job and for a few writes
+  // more, and the distance from that start to the next write is recorded, so a case can place a
+  // write on the shadow load itself.
+  task automatic write_until_start(bit merge, int unsigned count, logic [APB_ADDR_W-1:0] address,
+                                   logic [APB_DATA_W-1:0] data, longint unsigned timeout);
+    longint unsigned start;
+    longint unsigned started_at;
+    longint unsigned accesses[$];
+    int unsigned after;
+
+    start = cycle;
+    after = 0;
+    while (after < UntilExtraWrites && cycle - start < timeout) begin
+      apb_write(address, data, 1'b1);
+      accesses.push_back(cycle);
+      if ((merge ? merge_starts.size() : ingest_starts.size()) >= count) after++;
+    end
+    if (after == 0) begin
+      fail($sformatf("%s start %0d not seen within %0d cycles", merge ? "merge" : "ingest", count,
+                     timeout));
+      return;
+    end
+    started_at = merge ? merge_starts[count-1] : ingest_starts[count-1];
+    foreach (accesses[i]) begin
+      if (accesses[i] >= started_at) begin
+        until_offsets.push_back(accesses[i] - started_at);
+        break;
+      end
+    end
+  endtask
+
   task automatic check_error_count();
     logic [APB_DATA_W-1:0] data;
     bit ok;
@@ -733,6 +768,15 @@ module tb_top;
           end
         end
 
+        "WE_UNTIL": begin
+          if ($sscanf(line, "%s %s %d %h %h %d", command, name, first, second, third, fourth) != 6 ||
+              !(name inside {"ingest", "merge"})) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          write_until_start(name == "merge", first, APB_ADDR_W'(second), third, 64'(fourth));
+        end
+
         "CHECK_ERR": check_error_capture();
 
         "CHECK_AXI_ERRORS": check_error_count();
@@ -784,6 +828,7 @@ module tb_top;
     foreach (mark_names[i]) $fwrite(fd, "%s %0d\n", mark_names[i], mark_cycles[i]);
     foreach (merge_starts[i]) $fwrite(fd, "merge_start_%0d %0d\n", i, merge_starts[i]);
     foreach (merge_dones[i]) $fwrite(fd, "merge_done_%0d %0d\n", i, merge_dones[i]);
+    foreach (until_offsets[i]) $fwrite(fd, "until_%0d_offset %0d\n", i, until_offsets[i]);
     if (u_memory.strays_total != 0) $fwrite(fd, "strays %0d\n", u_memory.strays_total);
     foreach (halts[i]) begin
       $fwrite(fd, "halt_%0d_cause %s\n", i, halts[i].by_error ? "error" : "abort");
