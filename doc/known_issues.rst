@@ -109,4 +109,9 @@ Weaknesses
        where a RAM would be smaller.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
-       are busy. No test reaches that state.
+       are busy. ``stall_pyramid_narrow`` aims at that state. A probe in
+       simulation, over write latencies up to 8,000 cycles, ready rates down
+       to 2% and widths from 64 to 8,192, found a slot released within a
+       sixth of the next frame's time after its own frame's last pixel.
+       Write backpressure slows the next frame as much as it delays the
+       release, so no test reaches the state.

@@ -110,6 +110,18 @@ every byte written with the model's memory image.
        the pushes, writes to a busy bank and beyond 129 words refused with
        PSLVERR and read back unchanged, and a freed bank reloaded for a
        third job.
+   * - ``queue_push_restage``
+     - Every push followed at once by the staging writes of the next
+       descriptor, changed registers first, in reverse, shuffled and
+       forward order. The first job enters ingest at once and three wait in
+       the queue, and each runs with the values it was pushed with.
+   * - ``queue_curve_lock``
+     - Writes to a curve bank that a queued job names, repeated across each
+       ingest and merge start so that one completes in the cycle of the
+       shadow load and others one and two cycles later. After a push into an
+       empty block the first write can complete only two cycles after the
+       ingest start. Every write is refused and the banks read back
+       unchanged.
    * - ``curve_stride``
      - ``OUT_STRIDE`` with and without the curve, and a job at exactly twice
        ``WIDTH``.
@@ -146,6 +158,10 @@ every byte written with the model's memory image.
    * - ``align_abort``
      - ``CTRL.ABORT`` while an aligned job estimates and merges, then an
        aligned job of another size from a clean estimator.
+   * - ``align_abort_search``
+     - ``CTRL.ABORT`` in four aligned jobs during the first tile's search,
+       from 12 to 2,500 cycles after the merge start and before the first
+       vector set, then two aligned jobs from a clean estimator.
    * - ``align_rate``
      - A four-frame 512 x 384 aligned job with 80-cycle latency: merge rate
        and AXI bytes.
@@ -171,6 +187,16 @@ every byte written with the model's memory image.
    * - ``denoise_abort``
      - ``CTRL.ABORT`` while a denoised job writes its rectangles, then a
        denoised job of another size after the cause is cleared.
+
+   * - ``idle_gap_video``
+     - Two exposure-matched video jobs with about 6,000 idle cycles between
+       them, during which three frames are dropped, under the idle gate
+       check.
+   * - ``stall_pyramid_narrow``
+     - Pyramid frames back to back with no blanking, a wide job and then
+       64-pixel frames, with a 1,500-cycle write latency that uses up the
+       write IDs. It aims at the pyramid stall with both frame contexts
+       busy but does not reach it (see the known issues).
 
    * - ``error_read_slverr``
      - SLVERR on a read with sixteen reads outstanding, pushes refused during
@@ -222,6 +248,22 @@ is not outstanding, AXI-Stream and APB handshakes, FIFO and queue bounds,
 weights within 0 to 256, shadow registers changing only at a stage
 start, no curve bank written while a queued job uses it, and a curve
 pipeline that stays empty in jobs without the curve.
+
+Two more checkers at the top run in every case. The order checker keeps the
+descriptors pushed at the APB port and requires the job started by the merge
+to match the oldest of them. Each output burst of that job must then be the
+next row burst of the next tile in raster order, or of the next shifted
+rectangle with ``DENOISE`` set, with strobes covering exactly the row's
+bytes. Each statistics record must follow its rectangle, and every rectangle
+and record must be written by the job's completion. The idle gate checker
+requires the gate enables of ingress, the fetcher, the estimator, the merge,
+the denoiser and the writer to be low once the block has been idle for 64
+cycles, which means no job pushed and not completed, no AXI burst or W beat
+outstanding, no halt and no APB access. The job controller's APB decoder
+and queue control and the ingress frame-start watcher run on the ungated
+clock. The job controller's own bank gates are checked only when
+``TCN_JOB_CTRL_GATE_ENABLES`` lists their enables in the bind file, which it
+does not yet.
 
 Formal proofs
 -------------
