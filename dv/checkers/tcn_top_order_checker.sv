@@ -32,9 +32,7 @@ module tcn_top_order_checker
   localparam int unsigned StatsBytes = 32;
   localparam int unsigned StatsBeats = StatsBytes / BEAT_BYTES;
   localparam int unsigned PushDepth = 2 * QUEUE_DEPTH;
-  localparam int unsigned PushPtrW = $clog2(PushDepth);
   localparam int unsigned BurstDepth = 2 * AXI_IDS;
-  localparam int unsigned BurstPtrW = $clog2(BurstDepth);
 
   // denoised rectangles sit this far up and left of their tile
   localparam int unsigned DenoiseRows = 4;
@@ -125,33 +123,29 @@ module tcn_top_order_checker
   end
 
   // jobs pushed and not yet merging, as software staged them
-  order_job_t                pushed_q       [PushDepth];
-  logic       [PushPtrW-1:0] pushed_head_q;
-  logic       [PushPtrW-1:0] pushed_tail_q;
-  logic       [  PushPtrW:0] pushed_count_q;
-  logic                      merge_start;
+  localparam int unsigned PushCountW = $clog2(PushDepth + 1);
+
+  order_job_t                  pushed_head;
+  logic       [PushCountW-1:0] pushed_count;
+  logic                        merge_start;
 
   assign merge_start = jc_mg_start_i && !jc_all_halt_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pushed_head_q  <= '0;
-      pushed_tail_q  <= '0;
-      pushed_count_q <= '0;
-    end else if (jc_all_halt_i) begin
-      pushed_head_q  <= '0;
-      pushed_tail_q  <= '0;
-      pushed_count_q <= '0;
-    end else begin
-      if (push_accepted) begin
-        pushed_q[pushed_tail_q] <= staged_q;
-        pushed_tail_q <= pushed_tail_q + 1'b1;
-      end
-      if (merge_start && pushed_count_q != '0) pushed_head_q <= pushed_head_q + 1'b1;
-      pushed_count_q <= pushed_count_q + (PushPtrW + 1)'(push_accepted) -
-          (PushPtrW + 1)'(merge_start && pushed_count_q != '0);
-    end
-  end
+  tcn_fifo #(
+      .T    (order_job_t),
+      .DEPTH(PushDepth)
+  ) u_pushed (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (jc_all_halt_i),
+      .in_valid_i (push_accepted),
+      .in_ready_o (),
+      .in_data_i  (staged_q),
+      .out_valid_o(),
+      .out_ready_i(merge_start),
+      .out_data_o (pushed_head),
+      .count_o    (pushed_count)
+  );
 
   // the job the merge stage runs
   order_job_t started;
@@ -159,8 +153,8 @@ module tcn_top_order_checker
   logic       job_active_q;
 
   always_comb begin
-    started = pushed_q[pushed_head_q];
-    if (pushed_count_q == '0) begin
+    started = pushed_head;
+    if (pushed_count == '0) begin
       started.denoise = jc_mg_job_i.desc.en.denoise;
       started.curve = jc_mg_job_i.desc.en.curve;
       started.stats = jc_mg_job_i.desc.en.stats;
@@ -187,7 +181,6 @@ module tcn_top_order_checker
   int unsigned                      pixel_bytes;
   int unsigned                      rect_x0;
   int unsigned                      rect_x1;
-  int unsigned                      rect_y0;
   int unsigned                      rect_y1;
   int unsigned                      next_y0;
   int unsigned                      row_bytes;
@@ -220,7 +213,6 @@ module tcn_top_order_checker
     pixel_bytes = job_q.curve ? 2 : 4;
     rect_x0 = rect_start(tile_col_q, DenoiseCols, job_q.denoise);
     rect_x1 = rect_end(tile_col_q, tile_cols, job_q.width, DenoiseCols, job_q.denoise);
-    rect_y0 = rect_start(tile_row_q, DenoiseRows, job_q.denoise);
     rect_y1 = rect_end(tile_row_q, tile_rows, job_q.height, DenoiseRows, job_q.denoise);
     row_bytes = (rect_x1 - rect_x0) * pixel_bytes;
 
@@ -311,45 +303,52 @@ module tcn_top_order_checker
   end
 
   // strobes of each burst's last beat, in AW order
-  order_burst_t                 bursts_q       [BurstDepth];
-  logic         [BurstPtrW-1:0] bursts_head_q;
-  logic         [BurstPtrW-1:0] bursts_tail_q;
-  logic         [  BurstPtrW:0] bursts_count_q;
-  order_burst_t                 aw_burst;
-  order_burst_t                 w_burst;
+  localparam int unsigned BurstCountW = $clog2(BurstDepth + 1);
+
+  order_burst_t                   aw_burst;
+  order_burst_t                   w_burst;
+  order_burst_t                   bursts_head;
+  logic         [BurstCountW-1:0] bursts_count;
+  logic                           burst_ends;
+  logic                           strobe_check_q;
 
   always_comb begin
-    aw_burst.check = (out_aw || stats_aw) && !jc_all_halt_i;
+    aw_burst.check = out_aw || stats_aw;
     aw_burst.last_strb = out_aw ? expected_last_strb : '1;
-    w_burst = bursts_count_q != '0 ? bursts_q[bursts_head_q] : aw_burst;
+    w_burst = bursts_count != '0 ? bursts_head : aw_burst;
+    burst_ends = w_fire && m_axi_wlast_i;
   end
 
+  // a one-beat burst can pass AW and W in the same cycle, and is then never queued
+  tcn_fifo #(
+      .T    (order_burst_t),
+      .DEPTH(BurstDepth)
+  ) u_bursts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_fire && !(bursts_count == '0 && burst_ends)),
+      .in_ready_o (),
+      .in_data_i  (aw_burst),
+      .out_valid_o(),
+      .out_ready_i(burst_ends),
+      .out_data_o (bursts_head),
+      .count_o    (bursts_count)
+  );
+
+  // owed beats of a halt go out without strobes, so checks resume once they have drained
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bursts_head_q  <= '0;
-      bursts_tail_q  <= '0;
-      bursts_count_q <= '0;
-    end else begin
-      if (aw_fire) begin
-        bursts_q[bursts_tail_q] <= aw_burst;
-        bursts_tail_q <= bursts_tail_q + 1'b1;
-      end
-      // owed beats of a halt go out without strobes
-      if (jc_all_halt_i) begin
-        for (int i = 0; i < BurstDepth; i++) bursts_q[i].check <= 1'b0;
-      end
-      if (w_fire && m_axi_wlast_i) bursts_head_q <= bursts_head_q + 1'b1;
-      bursts_count_q <= bursts_count_q + (BurstPtrW + 1)'(aw_fire) -
-          (BurstPtrW + 1)'(w_fire && m_axi_wlast_i);
-    end
+    if (!rst_ni) strobe_check_q <= 1'b1;
+    else if (jc_all_halt_i) strobe_check_q <= 1'b0;
+    else if (bursts_count == '0 && !aw_fire) strobe_check_q <= 1'b1;
   end
 
   // job handed to the merge
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_start |-> pushed_count_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_start |-> pushed_count != '0)
   else $error("merge started a job that was never pushed");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    merge_start && pushed_count_q != '0 |->
+    merge_start && pushed_count != '0 |->
       jc_mg_job_i.desc.width == started.width && jc_mg_job_i.desc.height == started.height &&
       jc_mg_job_i.desc.out_base == started.out_base &&
       jc_mg_job_i.desc.out_stride == started.out_stride &&
@@ -370,8 +369,8 @@ module tcn_top_order_checker
     );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_accepted |-> pushed_count_q < QUEUE_DEPTH)
-  else $error("push accepted with %0d jobs waiting for the merge", pushed_count_q);
+    push_accepted |-> pushed_count < QUEUE_DEPTH)
+  else $error("push accepted with %0d jobs waiting for the merge", pushed_count);
 
   // rectangles in raster order, rows top to bottom
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_halt_i)
@@ -409,7 +408,7 @@ module tcn_top_order_checker
 
   // bytes of each row burst
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_halt_i)
-    w_fire && w_burst.check |-> m_axi_wstrb_i == (m_axi_wlast_i ? w_burst.last_strb : '1))
+    w_fire && w_burst.check && strobe_check_q |-> m_axi_wstrb_i == (m_axi_wlast_i ? w_burst.last_strb : '1))
   else
     $error(
         "output beat strobes %04h, expected %04h",
