@@ -167,13 +167,17 @@ module tcn_top_order_checker
   end
 
   // tile walk
-  int unsigned                      tile_row_q;
-  int unsigned                      tile_col_q;
-  int unsigned                      rect_y_q;
-  int unsigned                      row_offset_q;
-  int unsigned                      rects_done_q;
-  int unsigned                      records_q;
-  logic                             rects_finished_q;
+  typedef struct packed {
+    logic [31:0] tile_row;
+    logic [31:0] tile_col;
+    logic [31:0] rect_y;
+    logic [31:0] row_offset;
+    logic [31:0] rects_done;
+    logic [31:0] records;
+    logic        rects_finished;
+  } order_walk_t;
+
+  order_walk_t                      walk_q;
 
   int unsigned                      tile_cols;
   int unsigned                      tile_rows;
@@ -211,30 +215,33 @@ module tcn_top_order_checker
     tile_rows = (int'(job_q.height) + TILE - 1) / TILE;
     tiles = tile_cols * tile_rows;
     pixel_bytes = job_q.curve ? 2 : 4;
-    rect_x0 = rect_start(tile_col_q, DenoiseCols, job_q.denoise);
-    rect_x1 = rect_end(tile_col_q, tile_cols, job_q.width, DenoiseCols, job_q.denoise);
-    rect_y1 = rect_end(tile_row_q, tile_rows, job_q.height, DenoiseRows, job_q.denoise);
+    rect_x0 = rect_start(walk_q.tile_col, DenoiseCols, job_q.denoise);
+    rect_x1 = rect_end(walk_q.tile_col, tile_cols, job_q.width, DenoiseCols, job_q.denoise);
+    rect_y1 = rect_end(walk_q.tile_row, tile_rows, job_q.height, DenoiseRows, job_q.denoise);
     row_bytes = (rect_x1 - rect_x0) * pixel_bytes;
 
     // next row burst, cut at 16 beats and at the 4 KB page
-    expected_addr = longint'(job_q.out_base) + longint'(rect_y_q) * longint'(job_q.out_stride) +
-        longint'(rect_x0 * pixel_bytes + row_offset_q);
+    expected_addr = longint'(job_q.out_base) + longint'(walk_q.rect_y) * longint'(job_q.out_stride) +
+        longint'(rect_x0 * pixel_bytes + walk_q.row_offset);
     page_beats = (PAGE_BYTES - int'(expected_addr % PAGE_BYTES)) / BEAT_BYTES;
-    burst_beats = (row_bytes - row_offset_q + BEAT_BYTES - 1) / BEAT_BYTES;
+    burst_beats = (row_bytes - walk_q.row_offset + BEAT_BYTES - 1) / BEAT_BYTES;
     if (burst_beats > AXI_MAX_BEATS) burst_beats = AXI_MAX_BEATS;
     if (burst_beats > page_beats) burst_beats = page_beats;
     burst_bytes = burst_beats * BEAT_BYTES;
-    if (burst_bytes > row_bytes - row_offset_q) burst_bytes = row_bytes - row_offset_q;
+    if (burst_bytes > row_bytes - walk_q.row_offset) burst_bytes = row_bytes - walk_q.row_offset;
     expected_last_strb = '0;
     for (int b = 0; b < BEAT_BYTES; b++) begin
       expected_last_strb[b] = b < int'(burst_bytes) - int'(burst_beats - 1) * BEAT_BYTES;
     end
 
-    row_ends = row_offset_q + burst_beats * BEAT_BYTES >= row_bytes;
-    rect_ends = row_ends && rect_y_q + 1 >= rect_y1;
-    last_tile = tile_row_q + 1 == tile_rows && tile_col_q + 1 == tile_cols;
-    next_y0 = rect_start(tile_col_q + 1 == tile_cols ? tile_row_q + 1 : tile_row_q, DenoiseRows,
-                         job_q.denoise);
+    row_ends = walk_q.row_offset + burst_beats * BEAT_BYTES >= row_bytes;
+    rect_ends = row_ends && walk_q.rect_y + 1 >= rect_y1;
+    last_tile = walk_q.tile_row + 1 == tile_rows && walk_q.tile_col + 1 == tile_cols;
+    next_y0 = rect_start(
+      walk_q.tile_col + 1 == tile_cols ? walk_q.tile_row + 1 : walk_q.tile_row,
+      DenoiseRows,
+      job_q.denoise
+    );
 
     out_end = longint'(job_q.out_base) + longint'(job_q.height) * longint'(job_q.out_stride);
     stats_end = longint'(job_q.stats_base) + longint'(tiles) * StatsBytes;
@@ -255,10 +262,10 @@ module tcn_top_order_checker
         longint'(m_axi_awaddr_i) < out_end;
     stats_aw = aw_fire && job_active_q && job_q.stats && m_axi_awaddr_i >= job_q.stats_base &&
         longint'(m_axi_awaddr_i) < stats_end;
-    out_aw_expected = !rects_finished_q && longint'(m_axi_awaddr_i) == expected_addr &&
+    out_aw_expected = !walk_q.rects_finished && longint'(m_axi_awaddr_i) == expected_addr &&
         int'(m_axi_awlen_i) + 1 == int'(burst_beats);
-    stats_aw_expected = records_q < rects_done_q &&
-        longint'(m_axi_awaddr_i) == longint'(job_q.stats_base) + longint'(records_q) * StatsBytes &&
+    stats_aw_expected = walk_q.records < walk_q.rects_done &&
+        longint'(m_axi_awaddr_i) == longint'(job_q.stats_base) + longint'(walk_q.records) * StatsBytes &&
         int'(m_axi_awlen_i) + 1 == StatsBeats;
   end
 
@@ -266,37 +273,25 @@ module tcn_top_order_checker
     if (!rst_ni) begin
       job_q <= '0;
       job_active_q <= 1'b0;
-      tile_row_q <= 0;
-      tile_col_q <= 0;
-      rect_y_q <= 0;
-      row_offset_q <= 0;
-      rects_done_q <= 0;
-      records_q <= 0;
-      rects_finished_q <= 1'b0;
+      walk_q <= '0;
     end else if (jc_all_halt_i) begin
       job_active_q <= 1'b0;
     end else if (merge_start) begin
       job_q <= started;
       job_active_q <= 1'b1;
-      tile_row_q <= 0;
-      tile_col_q <= 0;
-      rect_y_q <= 0;
-      row_offset_q <= 0;
-      rects_done_q <= 0;
-      records_q <= 0;
-      rects_finished_q <= 1'b0;
+      walk_q <= '0;
     end else begin
       if (ow_jc_done_i) job_active_q <= 1'b0;
-      if (stats_aw) records_q <= records_q + 1;
-      if (out_aw && !rects_finished_q) begin
-        row_offset_q <= row_ends ? 0 : row_offset_q + burst_beats * BEAT_BYTES;
-        if (row_ends) rect_y_q <= rect_y_q + 1;
+      if (stats_aw) walk_q.records <= walk_q.records + 1;
+      if (out_aw && !walk_q.rects_finished) begin
+        walk_q.row_offset <= row_ends ? 0 : walk_q.row_offset + burst_beats * BEAT_BYTES;
+        if (row_ends) walk_q.rect_y <= walk_q.rect_y + 1;
         if (rect_ends) begin
-          rects_done_q <= rects_done_q + 1;
-          rects_finished_q <= last_tile;
-          rect_y_q <= next_y0;
-          tile_col_q <= tile_col_q + 1 == tile_cols ? 0 : tile_col_q + 1;
-          if (tile_col_q + 1 == tile_cols) tile_row_q <= tile_row_q + 1;
+          walk_q.rects_done <= walk_q.rects_done + 1;
+          walk_q.rects_finished <= last_tile;
+          walk_q.rect_y <= next_y0;
+          walk_q.tile_col <= walk_q.tile_col + 1 == tile_cols ? 0 : walk_q.tile_col + 1;
+          if (walk_q.tile_col + 1 == tile_cols) walk_q.tile_row <= walk_q.tile_row + 1;
         end
       end
     end
@@ -382,10 +377,10 @@ module tcn_top_order_checker
         m_axi_awlen_i,
         expected_addr,
         burst_beats - 1,
-        tile_row_q,
-        tile_col_q,
-        rect_y_q,
-        rects_finished_q ? " after the last rectangle" : ""
+        walk_q.tile_row,
+        walk_q.tile_col,
+        walk_q.rect_y,
+        walk_q.rects_finished ? " after the last rectangle" : ""
     );
 
   // one record per tile, after its rectangle
@@ -396,15 +391,20 @@ module tcn_top_order_checker
         "statistics burst %010h len %0d, expected record %0d of %0d rectangles written",
         m_axi_awaddr_i,
         m_axi_awlen_i,
-        records_q,
-        rects_done_q
+        walk_q.records,
+        walk_q.rects_done
     );
 
   // every rectangle and record written by completion
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_halt_i)
-    ow_jc_done_i |-> job_active_q && rects_finished_q && (!job_q.stats || records_q == tiles))
+    ow_jc_done_i |-> job_active_q && walk_q.rects_finished && (!job_q.stats || walk_q.records == tiles))
   else
-    $error("job done after %0d of %0d rectangles and %0d records", rects_done_q, tiles, records_q);
+    $error(
+        "job done after %0d of %0d rectangles and %0d records",
+        walk_q.rects_done,
+        tiles,
+        walk_q.records
+    );
 
   // bytes of each row burst
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_halt_i)
