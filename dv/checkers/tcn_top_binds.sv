@@ -88,7 +88,7 @@ bind tcn_hdr_top tcn_top_order_checker u_order_checker (
     .m_axi_wready_i (m_axi_wready_i)
 );
 
-// The job controller's bank gates are checked once TCN_JOB_CTRL_GATE_ENABLES is defined as the
+// the job controller's bank gates are checked once TCN_JOB_CTRL_GATE_ENABLES is defined as the
 // concatenation of their enables, for example {u_job_ctrl.u_queue_gate.en_i, ...}.
 `ifdef TCN_JOB_CTRL_GATE_ENABLES
 `define TCN_CHECK_JOB_CTRL_GATES 1'b1

@@ -560,7 +560,7 @@ module tb_top;
     end
   endtask
 
-  // Refused writes are repeated until the stage has started its COUNT-th job and for a few writes
+  // refused writes are repeated until the stage has started its COUNT-th job and for a few writes
   // more, and the distance from that start to the next write is recorded, so a case can place a
   // write on the shadow load itself.
   task automatic write_until_start(bit merge, int unsigned count, logic [APB_ADDR_W-1:0] address,
