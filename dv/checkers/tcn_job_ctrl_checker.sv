@@ -21,6 +21,7 @@ module tcn_job_ctrl_checker
     input logic     in_jc_idle_i,
     input logic     ow_jc_idle_i,
     input logic     tf_jc_idle_i,
+    input logic     me_jc_idle_i,
 
     input logic [            2:0] queue_count,
     input logic [QUEUE_DEPTH-1:0] entry_ingest_done,
@@ -30,7 +31,7 @@ module tcn_job_ctrl_checker
     input logic                        jc_ow_curve_write_o,
     input logic                        jc_ow_curve_bank_o,
     input logic      [QUEUE_DEPTH-1:0] entry_valid,
-    input tcn_desc_t                   entry_desc         [QUEUE_DEPTH]
+    input tcn_desc_t [QUEUE_DEPTH-1:0] entry_desc
 );
 
   localparam int unsigned MaxWaitStates = 16;
@@ -124,7 +125,7 @@ module tcn_job_ctrl_checker
   else $error("flush outside the end of a halt");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) jc_all_flush_o |-> $past(
-      in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i
+      in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i && me_jc_idle_i
   ))
   else $error("flush while a unit was busy");
 
@@ -139,7 +140,7 @@ module tcn_job_ctrl_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_idle_cycles_q <= '0;
-    end else if (jc_all_halt_o && in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i) begin
+    end else if (jc_all_halt_o && in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i && me_jc_idle_i) begin
       halt_idle_cycles_q <= halt_idle_cycles_q + 3'(halt_idle_cycles_q != '1);
     end else begin
       halt_idle_cycles_q <= '0;
@@ -193,6 +194,7 @@ bind tcn_job_ctrl tcn_job_ctrl_checker u_checker (
     .in_jc_idle_i       (in_jc_idle_i),
     .ow_jc_idle_i       (ow_jc_idle_i),
     .tf_jc_idle_i       (tf_jc_idle_i),
+    .me_jc_idle_i       (me_jc_idle_i),
     .queue_count        (queue_count),
     .entry_ingest_done  (u_queue.ingest_done_q),
     .irq_status         (u_regs.irq_status_q),
@@ -200,5 +202,5 @@ bind tcn_job_ctrl tcn_job_ctrl_checker u_checker (
     .jc_ow_curve_write_o(jc_ow_curve_write_o),
     .jc_ow_curve_bank_o (jc_ow_curve_bank_o),
     .entry_valid        (u_queue.valid_q),
-    .entry_desc         (u_queue.entry_desc_q)
+    .entry_desc         (u_queue.entry_desc)
 );

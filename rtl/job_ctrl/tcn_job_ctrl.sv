@@ -35,6 +35,7 @@ module tcn_job_ctrl
     input logic                   ow_jc_idle_i,
     input logic                   tf_jc_idle_i,
     input logic                   mg_jc_idle_i,
+    input logic                   me_jc_idle_i,
 
     input logic         tf_jc_err_valid_i,
     input tcn_axi_err_t tf_jc_err_i,
@@ -172,6 +173,7 @@ module tcn_job_ctrl
       .frame_error_i            (in_jc_events_i.frame_error),
       .sequence_error_i         (in_jc_events_i.sequence_error),
       .in_jc_idle_i             (in_jc_idle_i),
+      .me_jc_idle_i             (me_jc_idle_i),
       .jc_mg_start_o            (jc_mg_start_o),
       .jc_mg_job_o              (jc_mg_job_o),
       .ow_jc_pending_i          (ow_jc_pending_i),

@@ -29,6 +29,7 @@ module tcn_job_queue
     input  logic                 frame_error_i,
     input  logic                 sequence_error_i,
     input  logic                 in_jc_idle_i,
+    input  logic                 me_jc_idle_i,
 
     // merge stage
     output logic                       jc_mg_start_o,
@@ -67,8 +68,11 @@ module tcn_job_queue
   // the units see the halt for this many cycles before their idle flags are trusted
   localparam logic [1:0] HaltSettle = 2'd3;
 
-  tcn_desc_t                     entry_desc_q     [QUEUE_DEPTH];
-  tcn_layout_t                   entry_layout_q   [QUEUE_DEPTH];
+  tcn_desc_t   [QUEUE_DEPTH-1:0] entry_desc;
+  tcn_layout_t [QUEUE_DEPTH-1:0] entry_layout;
+  logic        [QUEUE_DEPTH-1:0] entry_write;
+  logic                          ingest_clk;
+  logic                          merge_clk;
   logic        [QUEUE_DEPTH-1:0] valid_q;
   logic        [QUEUE_DEPTH-1:0] started_q;
   logic        [QUEUE_DEPTH-1:0] written_q;
@@ -103,7 +107,7 @@ module tcn_job_queue
   logic                          merge_start;
   logic                          job_complete;
   logic                          written_valid;
-  logic                          bus_idle;
+  logic                          units_idle;
   logic                          cause_pending;
 
   // push decision
@@ -185,12 +189,31 @@ module tcn_job_queue
     end
   end
 
-  // entry contents
-  always_ff @(posedge clk_i) begin
-    if (push_accept) begin
-      entry_desc_q[tail_q]   <= staging_i;
-      entry_layout_q[tail_q] <= layout_i;
+  // entry contents, each entry clocked only for its own push
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+    logic        entry_clk;
+    tcn_desc_t   entry_desc_q;
+    tcn_layout_t entry_layout_q;
+
+    assign entry_write[i] = push_accept && (tail_q == TAG_W'(i));
+
+    tcn_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (entry_write[i]),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      if (entry_write[i]) begin
+        entry_desc_q   <= staging_i;
+        entry_layout_q <= layout_i;
+      end
     end
+
+    assign entry_desc[i]     = entry_desc_q;
+    assign entry_layout[i]   = entry_layout_q;
+    assign entry_job_id_o[i] = entry_desc_q.job_id;
   end
 
   // pointers and count
@@ -256,24 +279,38 @@ module tcn_job_queue
     end
   end
 
-  // shadow sets, loaded only when their stage starts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // shadow sets, clocked only when their stage starts
+  tcn_clock_gate u_ingest_gate (
+      .clk_i    (clk_i),
+      .en_i     (ingest_start),
+      .test_en_i(1'b0),
+      .clk_o    (ingest_clk)
+  );
+
+  always_ff @(posedge ingest_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ingest_job_q <= '0;
     end else if (ingest_start) begin
       ingest_job_q.tag    <= ingest_next_q;
-      ingest_job_q.desc   <= entry_desc_q[ingest_next_q];
-      ingest_job_q.layout <= entry_layout_q[ingest_next_q];
+      ingest_job_q.desc   <= entry_desc[ingest_next_q];
+      ingest_job_q.layout <= entry_layout[ingest_next_q];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  tcn_clock_gate u_merge_gate (
+      .clk_i    (clk_i),
+      .en_i     (merge_start),
+      .test_en_i(1'b0),
+      .clk_o    (merge_clk)
+  );
+
+  always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_job_q <= '0;
     end else if (merge_start) begin
       merge_job_q.tag    <= head_q;
-      merge_job_q.desc   <= entry_desc_q[head_q];
-      merge_job_q.layout <= entry_layout_q[head_q];
+      merge_job_q.desc   <= entry_desc[head_q];
+      merge_job_q.layout <= entry_layout[head_q];
     end
   end
 
@@ -287,7 +324,7 @@ module tcn_job_queue
 
   // the merge is left out because it sees no halt and stalls mid-tile once the fetcher
   // drops its windows. it holds no bus transfer, and the flush resets it where it stopped.
-  assign bus_idle = tf_jc_idle_i && ow_jc_idle_i && in_jc_idle_i;
+  assign units_idle = tf_jc_idle_i && ow_jc_idle_i && in_jc_idle_i && me_jc_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,7 +343,7 @@ module tcn_job_queue
     end else if (halt_q) begin
       if (halt_age_q != HaltSettle) begin
         halt_age_q <= halt_age_q + 1'b1;
-      end else if (bus_idle) begin
+      end else if (units_idle) begin
         halt_q  <= 1'b0;
         flush_q <= 1'b1;
       end
@@ -333,7 +370,7 @@ module tcn_job_queue
   assign job_done_frame_error_o    = frame_error_q[head_q];
   assign job_done_sequence_error_o = sequence_error_q[head_q];
   assign ingest_done_o             = ingest_complete;
-  assign ingest_done_id_o          = entry_desc_q[ingest_settle_q].job_id;
+  assign ingest_done_id_o          = entry_desc[ingest_settle_q].job_id;
   assign halt_done_o               = flush_q;
   assign halt_error_o              = halt_error_q;
 
@@ -341,14 +378,10 @@ module tcn_job_queue
   always_comb begin
     curve_busy_o = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (valid_q[i] && entry_desc_q[i].en.curve) begin
-        curve_busy_o[entry_desc_q[i].en.curve_bank] = 1'b1;
+      if (valid_q[i] && entry_desc[i].en.curve) begin
+        curve_busy_o[entry_desc[i].en.curve_bank] = 1'b1;
       end
     end
-  end
-
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
-    assign entry_job_id_o[i] = entry_desc_q[i].job_id;
   end
 
 endmodule

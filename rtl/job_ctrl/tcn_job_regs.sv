@@ -154,6 +154,8 @@ module tcn_job_regs
   logic                          curve_read_q;
 
   // registers
+  logic                          staging_write;
+  logic                          staging_clk;
   tcn_desc_t                     staging_q;
   logic         [      IrqW-1:0] irq_status_q;
   logic         [      IrqW-1:0] irq_status_next;
@@ -172,6 +174,9 @@ module tcn_job_regs
   logic                          last_done_frame_error_q;
   logic                          last_done_sequence_error_q;
   logic         [  JOB_ID_W-1:0] last_ingested_q;
+
+  logic                          record_event;
+  logic                          record_clk;
 
   // error capture
   logic                          error_valid_q;
@@ -368,11 +373,20 @@ module tcn_job_regs
     end
   end
 
-  // descriptor staging
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // descriptor staging, clocked only for its own writes
+  assign staging_write = write_apply && !curve_region && (word >= RegDescCtrl);
+
+  tcn_clock_gate u_staging_gate (
+      .clk_i    (clk_i),
+      .en_i     (staging_write),
+      .test_en_i(1'b0),
+      .clk_o    (staging_clk)
+  );
+
+  always_ff @(posedge staging_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       staging_q <= '0;
-    end else if (write_apply) begin
+    end else if (staging_write) begin
       if (word[WordW-1:6] == FrameBlockPage) begin
         case (word[2:0])
           FrameGain: begin
@@ -502,8 +516,20 @@ module tcn_job_regs
     end
   end
 
-  // event counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // counters, completion records and the captured error, clocked only on their events
+  assign record_event = job_done_i || ingest_done_i || in_events_i.frame_dropped
+                        || in_events_i.sequence_error || in_events_i.frame_error
+                        || read_error_valid_i || write_error_valid_i
+                        || read_proto_error_i || write_proto_error_i || error_clear;
+
+  tcn_clock_gate u_record_gate (
+      .clk_i    (clk_i),
+      .en_i     (record_event),
+      .test_en_i(1'b0),
+      .clk_o    (record_clk)
+  );
+
+  always_ff @(posedge record_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       jobs_done_q      <= '0;
       frames_dropped_q <= '0;
@@ -525,7 +551,7 @@ module tcn_job_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge record_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       axi_errors_q   <= '0;
       proto_errors_q <= '0;
@@ -540,7 +566,7 @@ module tcn_job_regs
   end
 
   // completion records
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge record_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       last_done_id_q             <= '0;
       last_done_frame_error_q    <= 1'b0;
@@ -552,7 +578,7 @@ module tcn_job_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge record_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       last_ingested_q <= '0;
     end else if (ingest_done_i) begin
@@ -565,7 +591,7 @@ module tcn_job_regs
   assign error_capture = (!error_valid_q || error_clear)
                          && (read_error_valid_i || write_error_valid_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge record_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       error_valid_q  <= 1'b0;
       error_q        <= '0;

@@ -43,6 +43,7 @@ module tcn_job_validate
     logic pedestal;
   } failures_t;
 
+  logic                       check_clk;
   logic                       active_q;
   logic        [   StepW-1:0] step_q;
   failures_t                  failures;
@@ -78,8 +79,16 @@ module tcn_job_validate
     return (bytes + StrideW'(63)) & ~StrideW'(63);
   endfunction
 
+  // the checker is clocked only while it runs
+  tcn_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (start_i || active_q),
+      .test_en_i(1'b0),
+      .clk_o    (check_clk)
+  );
+
   // sequencing
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge check_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       step_q   <= StepChecks;
@@ -170,7 +179,7 @@ module tcn_job_validate
   assign g2_stride = up64(StrideW'(g2_width) << 1);
   assign g3_stride = up64(StrideW'(g3_width) << 1);
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge check_clk) begin
     if (at_checks) begin
       failures_q          <= failures;
       layout_q.raw_stride <= raw_stride;
@@ -189,7 +198,7 @@ module tcn_job_validate
   end
 
   // region offsets through one shared multiplier
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge check_clk) begin
     if (at_checks) begin
       operand_a_q <= raw_stride;
       operand_b_q <= desc_i.height;
@@ -205,13 +214,13 @@ module tcn_job_validate
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge check_clk) begin
     if (at_raw || at_g1 || at_g2 || at_g3) begin
       product_q <= operand_a_q * operand_b_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge check_clk) begin
     if (at_g1) begin
       layout_q.g1_offset <= 32'(product_q);
     end

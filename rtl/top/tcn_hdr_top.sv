@@ -111,11 +111,7 @@ module tcn_hdr_top
   logic                    tf_me_rd_dat_valid;
   logic                    me_tf_rd_dat_ready;
   tcn_rdat_t               tf_me_rd_dat;
-  // The job controller has no estimator idle input yet. The estimator has
-  // finished a job before the fetcher can, so the fetcher idle covers it.
-  // verilator lint_off UNUSEDSIGNAL
   logic                    me_jc_idle;
-  // verilator lint_on UNUSEDSIGNAL
 
   // fetch to merge
   logic                    tf_mg_tile_valid;
@@ -178,6 +174,7 @@ module tcn_hdr_top
     .ow_jc_idle_i         (ow_jc_idle),
     .tf_jc_idle_i         (tf_jc_idle),
     .mg_jc_idle_i         (mg_jc_idle && dn_jc_idle),
+    .me_jc_idle_i         (me_jc_idle),
     .tf_jc_err_valid_i    (tf_jc_err_valid),
     .tf_jc_err_i          (tf_jc_err),
     .tf_jc_proto_err_i    (tf_jc_proto_err),

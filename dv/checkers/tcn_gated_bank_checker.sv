@@ -1,0 +1,105 @@
+module tcn_gated_bank_checker #(
+    parameter int unsigned BANKS = 1,
+    parameter int unsigned WIDTH = 1
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic [BANKS-1:0]            en_i,
+    input logic [BANKS-1:0][WIDTH-1:0] bank_i
+);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(en_i[b]) |-> $stable(bank_i[b]))
+    else $error("bank %0d of %m changed while its clock gate was closed", b);
+
+    cover property (@(posedge clk_i) disable iff (!rst_ni) $past(en_i[b]) && $changed(bank_i[b]));
+  end
+
+endmodule
+
+bind tcn_job_regs tcn_gated_bank_checker #(
+    .WIDTH($bits(staging_q))
+) u_staging_bank_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (staging_write),
+    .bank_i(staging_q)
+);
+
+bind tcn_job_regs tcn_gated_bank_checker #(
+    .WIDTH($bits(
+        {
+          jobs_done_q,
+          frames_dropped_q,
+          seq_errors_q,
+          frame_errors_q,
+          axi_errors_q,
+          proto_errors_q,
+          last_done_id_q,
+          last_done_frame_error_q,
+          last_done_sequence_error_q,
+          last_ingested_q,
+          error_valid_q,
+          error_q,
+          error_job_id_q
+        }
+    ))
+) u_record_bank_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .en_i(record_event),
+    .bank_i({
+      jobs_done_q,
+      frames_dropped_q,
+      seq_errors_q,
+      frame_errors_q,
+      axi_errors_q,
+      proto_errors_q,
+      last_done_id_q,
+      last_done_frame_error_q,
+      last_done_sequence_error_q,
+      last_ingested_q,
+      error_valid_q,
+      error_q,
+      error_job_id_q
+    })
+);
+
+bind tcn_job_validate tcn_gated_bank_checker #(
+    .WIDTH($bits({active_q, step_q, failures_q, layout_q, operand_a_q, operand_b_q, product_q}))
+) u_check_bank_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (start_i || active_q),
+    .bank_i({active_q, step_q, failures_q, layout_q, operand_a_q, operand_b_q, product_q})
+);
+
+bind tcn_job_queue tcn_gated_bank_checker #(
+    .BANKS(tcn_pkg::QUEUE_DEPTH),
+    .WIDTH($bits(tcn_pkg::tcn_desc_t))
+) u_entry_desc_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (entry_write),
+    .bank_i(entry_desc)
+);
+
+bind tcn_job_queue tcn_gated_bank_checker #(
+    .BANKS(tcn_pkg::QUEUE_DEPTH),
+    .WIDTH($bits(tcn_pkg::tcn_layout_t))
+) u_entry_layout_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (entry_write),
+    .bank_i(entry_layout)
+);
+
+bind tcn_job_queue tcn_gated_bank_checker #(
+    .BANKS(2),
+    .WIDTH($bits(tcn_pkg::tcn_job_t))
+) u_shadow_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  ({merge_start, ingest_start}),
+    .bank_i({merge_job_q, ingest_job_q})
+);
