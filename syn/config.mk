@@ -14,13 +14,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# The job queue descriptors (4 x 2002) and two ingress FIFOs (32 x 145, 32 x 143) are flop
-# arrays above the flow default of 4096 bits. They are kept as flops, and the limit is
-# raised to cover the largest of them.
-export SYNTH_MEMORY_MAX_BITS = 8192
-
 # macros behind the RAM wrappers
-TCN_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+TCN_MACROS = \
+  fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram_256x128 \
+  fakeram_256x64 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach macro,$(TCN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TCN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -194,7 +194,7 @@ module tcn_ingress_pack
   end
 
   // burst buffers
-  tcn_fifo #(
+  tcn_fifo_ram #(
       .T    (tcn_wdat_t),
       .DEPTH(DataDepth)
   ) u_dat_fifo (

@@ -139,7 +139,7 @@ module tcn_pyramid_writer
   assign burst.frame_last = in_col_last_i && in_row_last_i;
 
   // buffers
-  tcn_fifo #(
+  tcn_fifo_ram #(
       .T    (tcn_wdat_t),
       .DEPTH(DATA_DEPTH)
   ) u_data_fifo (

@@ -1,4 +1,5 @@
 rtl/lib/tcn_fifo.sv
+rtl/lib/tcn_fifo_ram.sv
 rtl/lib/tcn_recip_table.sv
 rtl/lib/sim/tcn_sram_1p.sv
 rtl/lib/sim/tcn_sram_1r1w.sv
