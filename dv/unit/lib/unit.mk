@@ -1,0 +1,1 @@
+$(eval $(call UNIT_TB,lib,tb_lib,dv/unit/lib/tb.f))
