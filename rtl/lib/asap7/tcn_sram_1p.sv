@@ -17,58 +17,9 @@ module tcn_sram_1p #(
 
   localparam bit UseFlops = !MACRO && (DEPTH * WIDTH <= FlopBits);
 
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } shape_t;
-
-  // one-port macros of the platform; area is the LEF outline grown by the 2 um placement halo
-  localparam int unsigned Shapes = 12;
-  localparam shape_t MacroShapes[Shapes] = '{
-      '{depth: 2048, width: 39, area: 4151},
-      '{depth: 256, width: 256, area: 3278},
-      '{depth: 64, width: 256, area: 1892},
-      '{depth: 256, width: 32, area: 569},
-      '{depth: 256, width: 34, area: 595},
-      '{depth: 128, width: 64, area: 530},
-      '{depth: 64, width: 21, area: 145},
-      '{depth: 64, width: 25, area: 171},
-      '{depth: 64, width: 28, area: 186},
-      '{depth: 256, width: 128, area: 1823},
-      '{depth: 256, width: 64, area: 953},
-      '{depth: 512, width: 8, area: 376}
-  };
-
-  function automatic int unsigned tiles(int unsigned depth, int unsigned width);
-    return ((DEPTH + depth - 1) / depth) * ((WIDTH + width - 1) / width);
-  endfunction
-
-  // least placed area, then fewest macros
-  function automatic int unsigned pick_shape();
-    int unsigned best;
-    int unsigned best_count;
-    int unsigned best_area;
-    best       = 0;
-    best_count = tiles(MacroShapes[0].depth, MacroShapes[0].width);
-    best_area  = best_count * MacroShapes[0].area;
-    for (int unsigned s = 1; s < Shapes; s++) begin
-      int unsigned count;
-      int unsigned area;
-      count = tiles(MacroShapes[s].depth, MacroShapes[s].width);
-      area  = count * MacroShapes[s].area;
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best       = s;
-        best_count = count;
-        best_area  = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = pick_shape();
-  localparam int unsigned MacroDepth = MacroShapes[Shape].depth;
-  localparam int unsigned MacroWidth = MacroShapes[Shape].width;
+  localparam int unsigned Macro = tcn_sram_pkg::pick_macro(DEPTH, WIDTH, 1'b0);
+  localparam int unsigned MacroDepth = tcn_sram_pkg::MACRO_LIST[Macro].depth;
+  localparam int unsigned MacroWidth = tcn_sram_pkg::MACRO_LIST[Macro].width;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
@@ -125,7 +76,7 @@ module tcn_sram_1p #(
         assign wd = wdata_wide[c*MacroWidth+:MacroWidth];
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
-        case (Shape)
+        case (Macro)
           0: begin : g_2048x39
             fakeram7_2048x39 u_ram (
                 .clk    (clk_i),

@@ -18,49 +18,9 @@ module tcn_sram_1r1w #(
 
   localparam bit UseFlops = !MACRO && (DEPTH * WIDTH <= FlopBits);
 
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } shape_t;
-
-  // register-file macros of the platform; area is the LEF outline grown by the 2 um placement halo
-  localparam int unsigned Shapes = 3;
-  localparam shape_t MacroShapes[Shapes] = '{
-      '{depth: 128, width: 64, area: 465},
-      '{depth: 64, width: 64, area: 396},
-      '{depth: 32, width: 46, area: 210}
-  };
-
-  function automatic int unsigned tiles(int unsigned depth, int unsigned width);
-    return ((DEPTH + depth - 1) / depth) * ((WIDTH + width - 1) / width);
-  endfunction
-
-  // least placed area, then fewest macros
-  function automatic int unsigned pick_shape();
-    int unsigned best;
-    int unsigned best_count;
-    int unsigned best_area;
-    best       = 0;
-    best_count = tiles(MacroShapes[0].depth, MacroShapes[0].width);
-    best_area  = best_count * MacroShapes[0].area;
-    for (int unsigned s = 1; s < Shapes; s++) begin
-      int unsigned count;
-      int unsigned area;
-      count = tiles(MacroShapes[s].depth, MacroShapes[s].width);
-      area  = count * MacroShapes[s].area;
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best       = s;
-        best_count = count;
-        best_area  = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = pick_shape();
-  localparam int unsigned MacroDepth = MacroShapes[Shape].depth;
-  localparam int unsigned MacroWidth = MacroShapes[Shape].width;
+  localparam int unsigned Macro = tcn_sram_pkg::pick_macro(DEPTH, WIDTH, 1'b1);
+  localparam int unsigned MacroDepth = tcn_sram_pkg::MACRO_LIST[Macro].depth;
+  localparam int unsigned MacroWidth = tcn_sram_pkg::MACRO_LIST[Macro].width;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
@@ -129,8 +89,8 @@ module tcn_sram_1r1w #(
         assign wd = wdata_wide[c*MacroWidth+:MacroWidth];
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
-        case (Shape)
-          0: begin : g_128x64
+        case (Macro)
+          12: begin : g_128x64
             fakeregfile_128x64 u_ram (
                 .wclk     (clk_i),
                 .wen_in   (write_enable),
@@ -143,7 +103,7 @@ module tcn_sram_1r1w #(
                 .rdata_out(rd)
             );
           end
-          1: begin : g_64x64
+          13: begin : g_64x64
             fakeregfile_64x64 u_ram (
                 .wclk     (clk_i),
                 .wen_in   (write_enable),
