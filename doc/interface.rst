@@ -1002,8 +1002,10 @@ the error address; later ones only count in ``AXI_ERRORS``. Writing
    already presented when the halt starts keeps its strobes until it is
    taken, as AXI requires);
 5. waits for the B response of every outstanding write;
-6. returns every unit to idle, dropping stream data up to the next start of
-   frame;
+6. waits until the ingress, the fetcher, the motion estimator and the writer
+   are idle, then returns every unit to its reset state, so the next job
+   starts with an empty estimator even when the halt came in the middle of
+   a search, and drops stream data up to the next start of frame;
 7. raises ``AXI_ERROR`` or ``ABORTED`` and clears ``STATUS.DRAINING``.
 
 ``STATUS.DRAINING`` is set from step 1 to step 7. ``STATUS.HALTED`` stays set

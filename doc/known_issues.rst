@@ -14,19 +14,14 @@ Features not complete
    * - Item
      - State
    * - Clock gating and power
-     - Every unit except the job controller sits behind its own clock gate,
-       held open for 16 cycles after its last activity. The job
-       controller's queue entries, staging and shadow registers and the
-       curve banks are flop banks without a write-only gate, and ``make
-       power`` does not exist, so the idle-gap target has not been
-       measured.
+     - Every unit sits behind its own clock gate, held open for 16 cycles
+       after its last activity, and the job controller's register banks are
+       gated on their writes. The curve banks are flop banks without a
+       write-only gate, and ``make power`` does not exist, so the idle-gap
+       target has not been measured.
    * - Cover points
      - Line and branch coverage is measured (``make coverage``), but the
        test plan's functional cover points are not collected.
-   * - Estimator idle
-     - The estimator reports idle, but the job controller does not wait for
-       it in a halt. It issues reads only through the fetcher, whose idle the
-       halt does wait for.
 
 Targets missed or not measured
 ------------------------------
@@ -53,9 +48,10 @@ Targets missed or not measured
      - The second synthesis gave 1.67 million standard cells and 281,000
        flops, 126,000 of them in the denoiser and 88,000 in the merge.
        Their banked window stores are flops by design, each bank being
-       under 4,096 bits, and should move to RAM macros. The job queue
-       entries and two ingress FIFOs are flop arrays above the flow's
-       4,096-bit memory limit, which ``syn/config.mk`` raises to 8,192 bits.
+       under 4,096 bits, and should move to RAM macros. No inferred memory
+       is now above the flow's default limit of 4,096 bits (checked with
+       Yosys after ``proc`` and ``memory_collect``), but the synthesis has
+       not been rerun since.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
 
@@ -107,6 +103,16 @@ Weaknesses
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.
+   * - Macro choice
+     - The RAM wrappers choose the macro shape of least placed area, which
+       can favour many small macros. The denoiser's row carry (24,576 x 64,
+       1R1W) maps to 192 ``fakeregfile_128x64``, the fetcher's row store
+       (2,304 x 128) to 36, and a one-port 64 x 256 array would take ten
+       ``fakeram7_64x28`` rather than one ``fakeram7_64x256``.
+   * - Register-file read during a write
+     - A 1R1W read of the word written in the same cycle returns the old
+       word from flops. The macros' behaviour in that case is not modelled,
+       and the wrapper unit test issues no such read.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. No test reaches that state.

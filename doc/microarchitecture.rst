@@ -73,8 +73,11 @@ that job have their responses.
 AW, clients stop offering new bursts, the read master discards returning data
 and the write master completes owed W beats with zero strobes. Each unit
 raises its ``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
-pulses once every unit is idle and returns every unit to its reset state,
-except for configuration and counters held by the job controller. Errors
+pulses once the ingress, the fetcher, the estimator and the writer are idle,
+and returns every unit to its reset state, except for configuration and
+counters held by the job controller. The merge and the denoiser are not
+waited for, because they hold no bus transfer and stall once the fetcher
+drops their windows. The flush resets them where they stopped. Errors
 arrive as ``*_jc_err_valid`` pulses with a ``tcn_axi_err_t``; stray responses
 as ``*_jc_proto_err`` pulses.
 
@@ -178,13 +181,63 @@ The ingress datapath, the fetcher, the estimator, the merge, the denoiser
 and the writer each run behind their own ``tcn_clock_gate``. A gate opens on
 the job start, on any valid at the unit's ports and while the unit is busy,
 and stays open for 16 cycles after the last activity so that registered
-pulses clear. The job controller runs on the ungated clock.
+pulses clear.
+
+In the job controller only the APB decoder, the interrupt logic, the queue
+control and the halt sequence run on the free clock. The other register
+banks have gates of their own, opened only in the cycles that write them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Bank
+     - Gate open
+   * - descriptor staging
+     - an APB write to a descriptor or frame-block register
+   * - queue entry ``t`` (descriptor and layout)
+     - the cycle its push is accepted
+   * - ingest shadow set
+     - the ingest start
+   * - merge shadow set
+     - the merge start
+   * - counters, completion records and the captured error
+     - any event they record, or a clear of ``AXI_ERROR``
+   * - descriptor checker
+     - from the push request until the result
+
+Each gated register keeps its own write enable as well, so the gate only
+removes clock power. The queue entries stay registers rather than a memory,
+so the curve-bank lock reads the bank and curve bits of every entry in the
+same cycle, and a staging write right after a push cannot reach the entry
+it filled. ``tcn_gated_bank_checker`` asserts that no bank changes in a cycle
+after its gate enable was low.
 
 Storage
 -------
 
 RAMs sit behind ``tcn_sram_1p`` and ``tcn_sram_1r1w``, whose simulation
-models are in ``rtl/lib/sim`` and whose ASAP7 variants, mapping arrays over
-4,096 bits to the platform's macros, are in ``rtl/lib/asap7``. Read data
-appears one cycle after the read request and is registered before any
-arithmetic. Clock gates sit behind ``tcn_clock_gate``.
+models are in ``rtl/lib/sim`` and whose ASAP7 variants are in
+``rtl/lib/asap7``. Read data appears one cycle after the read request, holds
+until the next read and is registered before any arithmetic. Clock gates sit
+behind ``tcn_clock_gate``.
+
+The ASAP7 variants keep an array of up to 4,096 bits in flops, the flow's
+limit for inferred memories, unless ``MACRO`` is set. A larger array, or one
+with ``MACRO`` set, is tiled from one macro shape in rows and columns. The
+shape is the one whose tiling takes the least placed area, counted as the
+LEF outline grown by the 2 um placement halo, and among equal areas the one
+with fewer macros. ``tcn_sram_1p`` chooses among the one-port macros
+(``fakeram7_*`` and ``fakeram_*``, no write mask), ``tcn_sram_1r1w`` among
+the register files ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
+``fakeregfile_32x46``. A unit that never reads and writes in the same cycle
+uses ``tcn_sram_1p``. The wrapper holds the last read word itself, because a
+macro's output is not defined after a write or an idle cycle.
+
+``tcn_fifo`` keeps its entries in flops. ``tcn_fifo_ram`` has the same
+ports and cycle behaviour but keeps its entries in a register-file macro
+with three output registers. An entry goes straight to the output
+registers while the RAM is empty and there is room, so the output is valid
+in the cycle after the push, as in ``tcn_fifo``. Otherwise it is written to
+the RAM and read back early enough that a stream leaves at one entry per
+cycle. The ingress raw and pyramid burst buffers use it.

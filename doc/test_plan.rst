@@ -47,6 +47,12 @@ RTL.
      - Denoised rectangles against a behavioural filter for eight jobs with
        2- and 6-pixel last tiles, random gaps on both sides, bypassed jobs
        and a flush in mid-job.
+   * - ``unit/lib``
+     - The ASAP7 RAM wrappers over behavioural macro models, for shapes that
+       land on every macro, several rows and columns of macros, and flops,
+       against a reference memory; read data held across writes and idle
+       cycles. ``tcn_fifo_ram`` against ``tcn_fifo`` cycle for cycle for
+       six depths and widths, with random rates and flushes.
    * - ``model/align_self_test``
      - The vectorized estimator model against a per-candidate loop on four
        sizes with highlights and margins, and the displaced windows against
@@ -220,8 +226,9 @@ payload stability, one response per burst, no ID reused while outstanding,
 W beats equal to ``AWLEN + 1``, no 4 KB crossing, no response for an ID that
 is not outstanding, AXI-Stream and APB handshakes, FIFO and queue bounds,
 weights within 0 to 256, shadow registers changing only at a stage
-start, no curve bank written while a queued job uses it, and a curve
-pipeline that stays empty in jobs without the curve.
+start, no clock-gated register bank of the job controller changing while
+its gate is closed, no curve bank written while a queued job uses it, and a
+curve pipeline that stays empty in jobs without the curve.
 
 Formal proofs
 -------------
