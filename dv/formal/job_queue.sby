@@ -16,7 +16,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top tcn_job_queue_formal tcn_pkg.sv tcn_job_queue.sv tcn_job_queue_formal.sv
+read_slang --top tcn_job_queue_formal tcn_pkg.sv tcn_clock_gate_open.sv tcn_job_queue.sv tcn_job_queue_formal.sv
 prep -top tcn_job_queue_formal
 flatten
 memory_map
@@ -26,5 +26,6 @@ opt_clean
 
 [files]
 ../../rtl/pkg/tcn_pkg.sv
+tcn_clock_gate_open.sv
 ../../rtl/job_ctrl/tcn_job_queue.sv
 tcn_job_queue_formal.sv

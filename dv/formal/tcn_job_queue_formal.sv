@@ -18,6 +18,7 @@ module tcn_job_queue_formal
     input logic                   frame_error_i,
     input logic                   sequence_error_i,
     input logic                   in_jc_idle_i,
+    input logic                   me_jc_idle_i,
     input logic [QUEUE_DEPTH-1:0] ow_jc_pending_i,
     input logic                   ow_jc_done_i,
     input logic                   ow_jc_idle_i,
@@ -98,6 +99,7 @@ module tcn_job_queue_formal
       .frame_error_i            (frame_error_i),
       .sequence_error_i         (sequence_error_i),
       .in_jc_idle_i             (in_jc_idle_i),
+      .me_jc_idle_i             (me_jc_idle_i),
       .jc_mg_start_o            (jc_mg_start),
       .jc_mg_job_o              (jc_mg_job),
       .ow_jc_pending_i          (ow_jc_pending_i),
@@ -231,7 +233,7 @@ module tcn_job_queue_formal
   logic halt_idle_q;
   logic [3:0] idle_cycles_q;
 
-  assign halt_idle = jc_all_halt && in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i;
+  assign halt_idle = jc_all_halt && in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i && me_jc_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,7 +266,7 @@ module tcn_job_queue_formal
 
     // a unit that has gone idle in a halt stays idle until the flush
     if (halt_idle_q && jc_all_halt) begin
-      assume (in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i);
+      assume (in_jc_idle_i && ow_jc_idle_i && tf_jc_idle_i && me_jc_idle_i);
     end
   end
 

@@ -86,7 +86,7 @@ module tcn_job_ctrl
   logic                                        unused_pprot;
   assign unused_pprot = ^s_apb_pprot_i;
 
-  // a halt waits only for the units that hold bus transfers
+  // a halt does not wait for the merge, which the flush resets where it stalled
   logic unused_merge_idle;
   assign unused_merge_idle = mg_jc_idle_i;
 
