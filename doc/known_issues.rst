@@ -49,7 +49,7 @@ Targets missed or not measured
        flops, 126,000 of them in the denoiser and 88,000 in the merge.
        Their banked window stores are flops by design, each bank being
        under 4,096 bits, and should move to RAM macros. No inferred memory
-       is now above the flow's default limit of 4,096 bits (checked with
+       is above the flow's default limit of 4,096 bits (checked with
        Yosys after ``proc`` and ``memory_collect``), but the synthesis has
        not been rerun since.
    * - Idle gap at most 10% of active dynamic power
