@@ -61,7 +61,7 @@ module tcn_fifo_ram #(
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
 
-  // an entry skips the RAM while every older one is already in the output registers
+  // an entry skips the RAM while the RAM holds no older one
   assign out_room    = ({1'b0, out_count_q} + {2'b0, read_pending_q}) < (SlotW + 1)'(OutDepth);
   assign bypass      = push && (stored_q == '0) && out_room;
   assign ram_write   = push && !bypass;
