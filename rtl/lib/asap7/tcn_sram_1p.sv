@@ -17,10 +17,9 @@ module tcn_sram_1p #(
 
   localparam bit UseFlops = !MACRO && (DEPTH * WIDTH <= FlopBits);
 
-  // shallow arrays go to the 256-word macro, deeper ones to the 2048-word macro
-  localparam bit Deep = (DEPTH > 256);
-  localparam int unsigned MacroDepth = Deep ? 2048 : 256;
-  localparam int unsigned MacroWidth = Deep ? 39 : 32;
+  localparam int unsigned Macro = tcn_sram_pkg::pick_macro(DEPTH, WIDTH, 1'b0);
+  localparam int unsigned MacroDepth = tcn_sram_pkg::MACRO_LIST[Macro].depth;
+  localparam int unsigned MacroWidth = tcn_sram_pkg::MACRO_LIST[Macro].width;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
@@ -77,25 +76,129 @@ module tcn_sram_1p #(
         assign wd = wdata_wide[c*MacroWidth+:MacroWidth];
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
-        if (Deep) begin : g_2048x39
-          fakeram7_2048x39 u_ram (
-              .clk    (clk_i),
-              .ce_in  (row_enable),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
-          );
-        end else begin : g_256x32
-          fakeram7_256x32 u_ram (
-              .clk    (clk_i),
-              .ce_in  (row_enable),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
-          );
-        end
+        case (Macro)
+          0: begin : g_2048x39
+            fakeram7_2048x39 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          1: begin : g_256x256
+            fakeram7_256x256 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          2: begin : g_64x256
+            fakeram7_64x256 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          3: begin : g_256x32
+            fakeram7_256x32 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          4: begin : g_256x34
+            fakeram7_256x34 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          5: begin : g_128x64
+            fakeram7_128x64 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          6: begin : g_64x21
+            fakeram7_64x21 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          7: begin : g_64x25
+            fakeram7_64x25 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          8: begin : g_64x28
+            fakeram7_64x28 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          9: begin : g_256x128
+            fakeram_256x128 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          10: begin : g_256x64
+            fakeram_256x64 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          default:
+          begin : g_512x8
+            fakeram_512x8 u_ram (
+                .clk    (clk_i),
+                .ce_in  (row_enable),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+        endcase
       end
     end
 

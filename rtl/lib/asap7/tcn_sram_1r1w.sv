@@ -17,8 +17,10 @@ module tcn_sram_1r1w #(
   localparam int unsigned FlopBits = 4096;
 
   localparam bit UseFlops = !MACRO && (DEPTH * WIDTH <= FlopBits);
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned MacroWidth = 64;
+
+  localparam int unsigned Macro = tcn_sram_pkg::pick_macro(DEPTH, WIDTH, 1'b1);
+  localparam int unsigned MacroDepth = tcn_sram_pkg::MACRO_LIST[Macro].depth;
+  localparam int unsigned MacroWidth = tcn_sram_pkg::MACRO_LIST[Macro].width;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
@@ -87,17 +89,48 @@ module tcn_sram_1r1w #(
         assign wd = wdata_wide[c*MacroWidth+:MacroWidth];
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
-        fakeregfile_128x64 u_ram (
-            .wclk     (clk_i),
-            .wen_in   (write_enable),
-            .waddr_in (macro_waddr),
-            .wdata_in (wd),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (read_enable),
-            .raddr_in (macro_raddr),
-            .rdata_out(rd)
-        );
+        case (Macro)
+          12: begin : g_128x64
+            fakeregfile_128x64 u_ram (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (macro_waddr),
+                .wdata_in (wd),
+                .wmask_in ({MacroWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (macro_raddr),
+                .rdata_out(rd)
+            );
+          end
+          13: begin : g_64x64
+            fakeregfile_64x64 u_ram (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (macro_waddr),
+                .wdata_in (wd),
+                .wmask_in ({MacroWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (macro_raddr),
+                .rdata_out(rd)
+            );
+          end
+          default:
+          begin : g_32x46
+            fakeregfile_32x46 u_ram (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (macro_waddr),
+                .wdata_in (wd),
+                .wmask_in ({MacroWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (macro_raddr),
+                .rdata_out(rd)
+            );
+          end
+        endcase
       end
     end
 
