@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 Each entry is a missing feature, a missed or unmeasured target, a failing
 test, or a weakness found by a test, a review or by reasoning.
 
@@ -107,7 +108,6 @@ Weaknesses
        wide as the RAM. In the merge that is about 1,400 flops over 15
        instances, although the merge registers every read in the next cycle
        and never relies on the hold.
-=======
    * - Macro choice
      - The RAM wrappers choose the macro shape of least placed area, which
        can favour many small macros. The denoiser's row carry (24,576 x 64,
