@@ -108,12 +108,6 @@ Weaknesses
        wide as the RAM. In the merge that is about 1,400 flops over 15
        instances, although the merge registers every read in the next cycle
        and never relies on the hold.
-   * - Macro choice
-     - The RAM wrappers choose the macro shape of least placed area, which
-       can favour many small macros. The denoiser's row carry (24,576 x 64,
-       1R1W) maps to 192 ``fakeregfile_128x64``, the fetcher's row store
-       (2,304 x 128) to 36, and a one-port 64 x 256 array would take ten
-       ``fakeram7_64x28`` rather than one ``fakeram7_64x256``.
    * - Register-file read during a write
      - A 1R1W read of the word written in the same cycle returns the old
        word from flops. The macros' behaviour in that case is not modelled,

@@ -289,9 +289,10 @@ behind ``tcn_clock_gate``.
 The ASAP7 variants keep an array of up to 4,096 bits in flops, the flow's
 limit for inferred memories, unless ``MACRO`` is set. A larger array, or one
 with ``MACRO`` set, is tiled from one macro shape in rows and columns. The
-shape is the one whose tiling takes the least placed area, counted as the
-LEF outline grown by the 2 um placement halo, and among equal areas the one
-with fewer macros. ``tcn_sram_1p`` chooses among the one-port macros
+shape is the one whose tiling takes the fewest macros, and among equal
+counts the least placed area, counted as the LEF outline grown by the 2 um
+placement halo. The count comes first because every macro brings its own
+power ring, pin access and halo. ``tcn_sram_1p`` chooses among the one-port macros
 (``fakeram7_*`` and ``fakeram_*``, no write mask), ``tcn_sram_1r1w`` among
 the register files ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``. A unit that never reads and writes in the same cycle

@@ -8,8 +8,20 @@ module tcn_gated_bank_checker #(
     input logic [BANKS-1:0][WIDTH-1:0] bank_i
 );
 
+  // a gated clock may not tick during reset, so the first edge after it has no valid past
+  logic sampled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q <= 1'b0;
+    end else begin
+      sampled_q <= 1'b1;
+    end
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(en_i[b]) |-> $stable(bank_i[b]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sampled_q && !$past(en_i[b]) |-> $stable(bank_i[b]))
     else $error("bank %0d of %m changed while its clock gate was closed", b);
 
     cover property (@(posedge clk_i) disable iff (!rst_ni) $past(en_i[b]) && $changed(bank_i[b]));
@@ -102,4 +114,14 @@ bind tcn_job_queue tcn_gated_bank_checker #(
     .rst_ni(rst_ni),
     .en_i  ({merge_start, ingest_start}),
     .bank_i({merge_job_q, ingest_job_q})
+);
+
+bind tcn_out_curve tcn_gated_bank_checker #(
+    .BANKS(2),
+    .WIDTH($bits(even_points[0]) + $bits(odd_points[0]))
+) u_bank_checker (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  ({g_bank[1].bank_write, g_bank[0].bank_write}),
+    .bank_i({even_points[1], odd_points[1], even_points[0], odd_points[0]})
 );

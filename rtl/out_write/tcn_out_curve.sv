@@ -40,44 +40,55 @@ module tcn_out_curve
   localparam logic [SumW-1:0] Half = SumW'(1 << (FracW - 1));
   localparam logic signed [DiffW:0] PointMax = (DiffW + 1)'((1 << PointW) - 1);
 
-  // banks
-  logic [PointW-1:0] even_q[Banks][EvenPoints];
-  logic [PointW-1:0] odd_q [Banks][ OddPoints];
+  // banks, each clocked only for its own register writes
+  logic [Banks-1:0][EvenPoints-1:0][PointW-1:0] even_points;
+  logic [Banks-1:0][ OddPoints-1:0][PointW-1:0] odd_points;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < Banks; b++) begin
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic                              bank_write;
+    logic                              bank_clk;
+    logic [EvenPoints-1:0][PointW-1:0] even_q;
+    logic [ OddPoints-1:0][PointW-1:0] odd_q;
+
+    assign bank_write = write_i && (bank_i == 1'(b));
+
+    tcn_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (bank_write),
+        .test_en_i(1'b0),
+        .clk_o    (bank_clk)
+    );
+
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
         for (int j = 0; j < EvenPoints; j++) begin
-          even_q[b][j] <= '0;
+          even_q[j] <= '0;
         end
-      end
-    end else begin
-      for (int b = 0; b < Banks; b++) begin
+      end else begin
         for (int j = 0; j < EvenPoints; j++) begin
-          if (write_i && (bank_i == 1'(b)) && (word_i == WordW'(j))) begin
-            even_q[b][j] <= data_i[0];
+          if (bank_write && (word_i == WordW'(j))) begin
+            even_q[j] <= data_i[0];
           end
         end
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < Banks; b++) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
         for (int j = 0; j < OddPoints; j++) begin
-          odd_q[b][j] <= '0;
+          odd_q[j] <= '0;
         end
-      end
-    end else begin
-      for (int b = 0; b < Banks; b++) begin
+      end else begin
         for (int j = 0; j < OddPoints; j++) begin
-          if (write_i && (bank_i == 1'(b)) && (word_i == WordW'(j))) begin
-            odd_q[b][j] <= data_i[1];
+          if (bank_write && (word_i == WordW'(j))) begin
+            odd_q[j] <= data_i[1];
           end
         end
       end
     end
+
+    assign even_points[b] = even_q;
+    assign odd_points[b]  = odd_q;
   end
 
   // register read, captured in the setup phase
@@ -87,8 +98,8 @@ module tcn_out_curve
     if (!rst_ni) begin
       read_data_q <= '0;
     end else if (read_i) begin
-      read_data_q[0] <= (word_i < WordW'(EvenPoints)) ? even_q[bank_i][word_i] : '0;
-      read_data_q[1] <= (word_i < WordW'(OddPoints)) ? odd_q[bank_i][word_i[WordW-2:0]] : '0;
+      read_data_q[0] <= (word_i < WordW'(EvenPoints)) ? even_points[bank_i][word_i] : '0;
+      read_data_q[1] <= (word_i < WordW'(OddPoints)) ? odd_points[bank_i][word_i[WordW-2:0]] : '0;
     end
   end
 
@@ -140,8 +151,8 @@ module tcn_out_curve
 
         segment = value_q[p][OUT_W-1:FracW];
         even_index = SegW'(({1'b0, segment} + 1'b1) >> 1);
-        even_point = even_q[job_bank_i][even_index];
-        odd_point = odd_q[job_bank_i][segment[SegW-1:1]];
+        even_point = even_points[job_bank_i][even_index];
+        odd_point = odd_points[job_bank_i][segment[SegW-1:1]];
         low_q[p] <= segment[0] ? odd_point : even_point;
         high_q[p] <= segment[0] ? even_point : odd_point;
         frac_lookup_q[p] <= value_q[p][FracW-1:0];

@@ -32,7 +32,8 @@ package tcn_sram_pkg;
     return ((depth + macro_depth - 1) / macro_depth) * ((width + macro_width - 1) / macro_width);
   endfunction
 
-  // the macro of the given port type whose tiling takes least area, then fewest macros
+  // the macro of the given port type whose tiling takes fewest macros, then least area; the
+  // count comes first because every macro adds its own power ring, pin access and halo
   function automatic int unsigned pick_macro(int unsigned depth, int unsigned width,
                                              logic two_port);
     int unsigned best;
@@ -47,8 +48,8 @@ package tcn_sram_pkg;
       count = macro_tiles(depth, width, MACRO_LIST[m].depth, MACRO_LIST[m].width);
       area  = count * MACRO_LIST[m].area;
       if ((MACRO_LIST[m].two_port == two_port)
-          && ((best == MACROS) || (area < best_area)
-              || ((area == best_area) && (count < best_count)))) begin
+          && ((best == MACROS) || (count < best_count)
+              || ((count == best_count) && (area < best_area)))) begin
         best       = m;
         best_count = count;
         best_area  = area;
