@@ -2,6 +2,7 @@ dv/tb/tcn_tb_pkg.sv
 dv/checkers/tcn_axi_checker.sv
 dv/checkers/tcn_axis_checker.sv
 dv/checkers/tcn_apb_checker.sv
+dv/checkers/tcn_cover.sv
 dv/checkers/tcn_top_binds.sv
 dv/checkers/tcn_job_ctrl_checker.sv
 dv/checkers/tcn_gated_bank_checker.sv
