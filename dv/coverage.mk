@@ -1,7 +1,7 @@
-# line and branch coverage of the rtl over the whole suite
+# line and branch coverage of the rtl and the cover points over the whole suite
 COV_DIR := $(BUILD)/cov
 COV_MIN ?= 90
-COV_FLAGS := $(VSIM_FLAGS) --coverage-line
+COV_FLAGS := $(VSIM_FLAGS) --coverage-line --coverage-user
 COV_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 COV_UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 COV_RUNS := $(addprefix $(COV_DIR)/runs/top_,$(COV_CASES)) \
@@ -52,4 +52,5 @@ $(COV_DIR)/runs/unit_%:
 
 # merge, annotate and report
 cov-report:
-	$(PYTHON) scripts/coverage.py --dir $(COV_DIR) --waivers dv/coverage_waivers.txt --min $(COV_MIN)
+	$(PYTHON) scripts/coverage.py --dir $(COV_DIR) --waivers dv/coverage_waivers.txt --min $(COV_MIN) \
+	  --cover-source dv/checkers/tcn_cover.sv --cover-waivers dv/cover_waivers.txt

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of every run and report line and branch coverage of rtl/."""
+"""Merge the coverage data of every run, report line and branch coverage of rtl/ and the cover points."""
 import argparse
 import collections
 import glob
@@ -21,19 +21,62 @@ KINDS = [
 ]
 
 
+CODE_PAGES = ("v_line", "v_branch")
+USER_PAGE = "v_user"
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+
+
 def read_points(path):
-    points = collections.OrderedDict()
-    for text in open(path, encoding="latin-1"):
-        if not text.startswith("C '"):
-            continue
-        key, _, count = text.rstrip("\n").rpartition("' ")
-        fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
+    """Code points keyed by source position and cover points keyed by label, each with its count."""
+    points, covers = collections.OrderedDict(), collections.OrderedDict()
+    with open(path, encoding="latin-1") as data:
+        lines = data.read().splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise ValueError(f"{path}: not a coverage database")
+    for number, text in enumerate(lines[1:], 2):
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            raise ValueError(f"{path}:{number}: unparsed line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        count = int(match.group(2))
+        if not {"f", "l", "page"} <= fields.keys():
+            raise ValueError(f"{path}:{number}: point without file, line or page")
         # The page names the parameterized module, so it is cut back to the
         # coverage type to merge every parameterization of one source line.
         page = fields["page"].split("/")[0]
+        if page == USER_PAGE:
+            if not fields.get("o"):
+                raise ValueError(f"{path}:{number}: cover point without a label")
+            covers[fields["o"]] = covers.get(fields["o"], 0) + count
+            continue
+        if page not in CODE_PAGES:
+            raise ValueError(f"{path}:{number}: unknown coverage type {page}")
         ident = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), page, fields.get("o", ""))
-        points[ident] = points.get(ident, 0) + int(count)
-    return points
+        points[ident] = points.get(ident, 0) + count
+    return points, covers
+
+
+def read_cover_names(path):
+    """Labels of the cover properties in the cover module, in source order."""
+    names = COVER_LABEL.findall(open(path).read())
+    if not names:
+        sys.exit(f"{path}: no labelled cover property found")
+    return names
+
+
+def read_cover_waivers(path):
+    waivers = {}
+    if not os.path.exists(path):
+        return waivers
+    for number, text in enumerate(open(path), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = (part.strip() for part in text.partition("|"))
+        if not re.fullmatch(r"\w+", name) or not reason:
+            sys.exit(f"{path}:{number}: expected 'cover point | reason'")
+        waivers[name] = (reason, number)
+    return waivers
 
 
 def read_waivers(path):
@@ -75,11 +118,16 @@ def main():
     parser.add_argument("--dir", default="build/cov")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--cover-source", default="dv/checkers/tcn_cover.sv")
+    parser.add_argument("--cover-waivers", default="dv/cover_waivers.txt")
     args = parser.parse_args()
     os.chdir(ROOT)
 
     # runs and their data
-    runs, data = [], []
+    # A run without coverage data fails the report, because its share of the
+    # points would otherwise go missing without notice.
+    runs, data, missing = [], [], []
+    hits = collections.defaultdict(list)
     for status in sorted(glob.glob(os.path.join(args.dir, "runs", "*"))):
         name = os.path.basename(status)
         group, _, test = name.partition("_")
@@ -88,8 +136,16 @@ def main():
         state = open(status).read().strip()
         if os.path.exists(dat):
             data.append(dat)
+            try:
+                _, run_covers = read_points(dat)
+            except ValueError as error:
+                sys.exit(str(error))
+            for label, count in run_covers.items():
+                if count:
+                    hits[label].append(f"{group}/{test}")
         else:
             state += ", no coverage data"
+            missing.append(f"{group}/{test}")
         runs.append((f"{group}/{test}", state))
     if not data:
         sys.exit("no coverage data found, run the cov-run target first")
@@ -103,7 +159,11 @@ def main():
 
     # Points of a module instantiated more than once are summed over its
     # instances, so a line counts as covered when any instance reaches it.
-    points = {k: v for k, v in read_points(merged).items() if k[0].startswith("rtl/")}
+    try:
+        all_points, covers = read_points(merged)
+    except ValueError as error:
+        sys.exit(str(error))
+    points = {k: v for k, v in all_points.items() if k[0].startswith("rtl/")}
     rtl_names = {os.path.basename(k[0]) for k in points}
     for name in os.listdir(annotated):
         if name not in rtl_names:
@@ -167,12 +227,44 @@ def main():
     for kind, count in kinds.most_common():
         report.append(f"  {count:5}  {kind}")
 
+    # cover points
+    names = read_cover_names(args.cover_source)
+    cover_waivers = read_cover_waivers(args.cover_waivers)
+    cover_failures = []
+    report.append("")
+    report.append(f"{'cover point':32} {'count':>8}  runs that hit it")
+    for name in names:
+        count = covers.get(name)
+        where = hits.get(name, [])
+        shown = ", ".join(where[:3]) + (f" and {len(where) - 3} more" if len(where) > 3 else "")
+        if count is None:
+            report.append(f"{name:32} {'absent':>8}  not in the coverage data")
+            cover_failures.append(f"{name} is not in the coverage data")
+        elif name in cover_waivers:
+            reason, number = cover_waivers[name]
+            report.append(f"{name:32} {count:8}  waived: {reason}")
+            if count:
+                cover_failures.append(f"{args.cover_waivers}:{number}: {name} is hit, remove its waiver")
+        else:
+            report.append(f"{name:32} {count:8}  {shown if count else 'NOT HIT'}")
+            if not count:
+                cover_failures.append(f"{name} is not hit")
+    for name, (reason, number) in cover_waivers.items():
+        if name not in names:
+            cover_failures.append(f"{args.cover_waivers}:{number}: no cover point named {name}")
+    hit = sum(1 for name in names if covers.get(name))
+    report.append(f"cover points hit {hit}/{len(names)}, waived {len(set(names) & set(cover_waivers))}")
+
     report.append("")
     report.append("runs")
     for name, state in runs:
         report.append(f"  {state:5} {name}")
     for text in stale:
         report.append(f"stale waiver: {text}")
+    for text in cover_failures:
+        report.append(f"cover point failure: {text}")
+    for name in missing:
+        report.append(f"no coverage data: {name}")
 
     # Uncovered points are listed by file and line for review beside the annotation.
     with open(os.path.join(args.dir, "uncovered.txt"), "w") as out:
@@ -183,7 +275,7 @@ def main():
     print("\n".join(report))
     print(f"annotated sources in {annotated}, uncovered points in {os.path.join(args.dir, 'uncovered.txt')}")
 
-    if stale:
+    if stale or cover_failures or missing:
         return 1
     if line_percent < args.min or branch_percent < args.min:
         print(f"coverage below {args.min:.0f}% of lines and branches")
