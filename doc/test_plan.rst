@@ -133,6 +133,9 @@ every byte written with the model's memory image.
        ``WIDTH``.
    * - ``float_bound``
      - A noisy bracket against the float model.
+   * - ``cover_bracket8``
+     - An eight-frame bracket with a highlight clipped in every frame but
+       the shortest, and a tile rejected in every alternate.
    * - ``psnr``
      - A static eight-frame burst gains at least 8.5 dB over its reference.
    * - ``throughput``
@@ -311,8 +314,89 @@ statements whose items cover every value). Most remaining gaps are clamp
 arms and backpressure branches. Case items that end in ``return`` inside a
 function are never counted by Verilator, so they stay uncovered.
 
+Cover points
+------------
+
+The cover points are cover properties of a checker module bound into the
+top, built with Verilator's user coverage by ``make coverage``. They watch
+the ports and the signals between units, so that they stay valid while a
+unit's internals change. The line timeout and the pyramid builder's stall
+are seen inside the ingress unit, because no port shows them. A count is
+the number of cycles in which the condition held, summed over every run.
+
+The report lists every point with its count and the runs that hit it. A
+point that is not hit fails ``make coverage`` unless
+``dv/cover_waivers.txt`` lists it with a reason. A waiver for a point that
+is hit or does not exist also fails, as do a run without coverage data, a
+line of the data that cannot be parsed, and a labelled cover property that
+is missing from the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Cover point
+     - Condition
+     - Case
+   * - ``window_off_left``, ``window_off_right``, ``window_off_top``,
+       ``window_off_bottom``
+     - A tile goes to the merge with an alternate whose displaced tile
+       (the window without its halo) reaches past that edge of the frame.
+       Taken from the tile descriptor and the job's size and reference.
+     - ``align_edges``
+   * - ``clipped_but_shortest``
+     - In a job of three or more frames, a tile pixel is clipped in every
+       frame but the one with the largest gain, which must be unique.
+       Taken from the window beats with the job's clip, black levels and
+       pedestal.
+     - ``align_bracket_clip``, ``cover_bracket8``
+   * - ``partial_width_bayer0`` to ``partial_width_bayer3``
+     - A merge starts on a job whose width is not a multiple of 32, for
+       each ``BAYER`` value.
+     - ``bayer_phases``
+   * - ``slverr_sixteen_reads``
+     - A read beat answers SLVERR while sixteen read bursts are
+       outstanding.
+     - ``error_read_slverr``
+   * - ``abort_sixteen_reads``
+     - ``CTRL.ABORT`` is written outside a halt while sixteen read bursts
+       are outstanding.
+     - ``abort_reads``
+   * - ``push_queue_full``
+     - A push is refused while four accepted jobs have not completed. Jobs
+       are counted from accepted pushes and job completions, and a halt
+       clears the count.
+     - ``refusals``
+   * - ``push_while_halted``
+     - A push is refused between the start of a halt and the write to
+       ``IRQ_STATUS`` that clears its cause after the drain.
+     - ``refusals``, ``abort_reads``
+   * - ``stray_read_response``, ``stray_write_response``
+     - An R or B handshake carries an ID with no burst outstanding.
+     - ``stray_responses``, ``reset_mid_traffic``
+   * - ``line_timeout_padded``
+     - The stream input starts padding a frame after ``LINE_TIMEOUT`` idle
+       cycles.
+     - ``stream_faults``
+   * - ``curve_write_refused``
+     - A write with every strobe set to a word of either curve bank is
+       answered with PSLVERR.
+     - ``curve_banks``
+   * - ``video_2_frames``, ``video_3_frames``, ``burst_2_frames``,
+       ``burst_8_frames``, ``bracket_2_frames``, ``bracket_8_frames``
+     - A merge starts on a job of that mode and frame count.
+     - ``video_pair``, ``align_video``, ``stray_responses``, ``burst8``,
+       ``clip_rules``, ``cover_bracket8``
+   * - ``slot0_rejected`` to ``slot6_rejected``
+     - The merge hands over a statistics record whose alternate slot has
+       a mean weight of 0, for each slot the job uses.
+     - ``statistics`` (slots 0 to 3), ``cover_bracket8`` (all)
+   * - ``pyramid_slots_full``
+     - The first pixel of a frame waits at the pyramid builder while both
+       frame-context slots are busy.
+     - none, see the Known issues document
+
 Planned
 -------
 
-Cover points of the test plan and the idle-gap power measurement are not
-collected yet.
+The idle-gap power measurement is not collected yet.

@@ -70,7 +70,7 @@ make lint    # Verilator -Wall and slang on the simulation and synthesis builds
 make elab    # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test    # unit testbenches, model self-test and top-level cases
 make formal  # SymbiYosys proofs of the queue, shadow, abort, tile-order and bus rules
-make coverage # line and branch coverage of the RTL over every test
+make coverage # line and branch coverage of the RTL, and the test plan's cover points
 make mutants # deliberate one-line faults against the tests that should catch them
 make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 ```
@@ -95,6 +95,7 @@ the reference model.
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
 | RTL lines covered | >= 90% | 98.7% | `make coverage` |
 | RTL branches covered | >= 90% | 98.1% | `make coverage` |
+| Test plan cover points hit | all | 30 of 31 (the pyramid builder's context stall is not reached) | `make coverage` |
 | Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | -4,224 ps (30,414 endpoints, all in the denoiser) | `make synth` |
 
 Timing is missed: see [known issues](doc/known_issues.rst) for the paths and
