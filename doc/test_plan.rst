@@ -303,10 +303,10 @@ when any instance of its module reaches it.
      - Measured
    * - Lines
      - 90%
-     - 98.7% (1259 of 1276)
+     - 98.6% (1296 of 1314)
    * - Branches
      - 90%
-     - 98.1% (1305 of 1330)
+     - 97.8% (1379 of 1410)
 
 Waived lines are listed with a reason each beside the coverage target, and
 only lines that cannot be reached by design are waived (defaults of case
@@ -394,7 +394,8 @@ is missing from the data.
    * - ``pyramid_slots_full``
      - The first pixel of a frame waits at the pyramid builder while both
        frame-context slots are busy.
-     - none, see the Known issues document
+     - none, although ``stall_pyramid_narrow`` aims at it (see the Known
+       issues document)
 
 Planned
 -------

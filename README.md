@@ -93,8 +93,8 @@ the reference model.
 | Pixels within 1 LSB of the float model | >= 99.9% | 100% | `float_bound`, `psnr`, `throughput` |
 | Largest error against the float model | <= 4 LSB | 0.5 LSB | same |
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
-| RTL lines covered | >= 90% | 98.7% | `make coverage` |
-| RTL branches covered | >= 90% | 98.1% | `make coverage` |
+| RTL lines covered | >= 90% | 98.6% | `make coverage` |
+| RTL branches covered | >= 90% | 97.8% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31 (the pyramid builder's context stall is not reached) | `make coverage` |
 | Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | -4,224 ps (30,414 endpoints, all in the denoiser) | `make synth` |
 
