@@ -119,4 +119,6 @@ Weaknesses
        to 2% and widths from 64 to 8,192, found a slot released within a
        sixth of the next frame's time after its own frame's last pixel.
        Write backpressure slows the next frame as much as it delays the
-       release, so no test reaches the state.
+       release, so no test reaches the state. Its cover point
+       ``pyramid_slots_full`` is waived for that reason in ``make
+       coverage``. The state has not been proved unreachable.
