@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
-could show. A second review of the plan added cases 9 to 14. Each row gives
+could show. A second review of the plan added cases 9 to 14, and a review of
+the move of the denoiser and merge stores into RAM macros added cases 15 to
+19. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -121,3 +123,44 @@ the failing case, its severity, the change made, and the test that covers it.
      - The estimator keeps the left neighbour's vector unless another
        candidate is better by a noise margin.
      - ``align_flat_margin``
+   * - 15
+     - An interior pixel at (100, 100) is filtered from the taps at offsets
+       -2, 0 and +2 only, 9 of the 25 of a 5x5 same-color filter, and the
+       carries and line buffers were sized for that reach.
+     - high
+     - The filter takes offsets -4 to +4 in steps of 2. Rectangles stay
+       shifted 4 rows up and 8 columns left, the row carry holds 8 rows and
+       the column carry 12 columns.
+     - ``denoise_lines``, ``denoise_steps_phases``, ``denoise_widths``,
+       ``unit/denoise``, ``model/self_test``
+   * - 16
+     - Queue entries copied word by word into a register file after a push.
+       A staging write two cycles later lands in the entry that was already
+       validated, so a burst checked at gain 1.0 runs at 2.0.
+     - medium
+     - Queue entries stay registers, each behind its own clock gate that
+       opens only for its push.
+     - ``queue_push_restage``
+   * - 17
+     - With entries in a one-port register file, the curve-bank lock cannot
+       read every queued job's bank within one APB access, so a bank that a
+       pending job names can be rewritten.
+     - medium
+     - Covered by case 16. The bank and curve bits of every entry are read
+       from registers.
+     - ``queue_curve_lock``
+   * - 18
+     - Reference and alternate windows in one row bank. A 2-pixel-wide edge
+       tile needs a reference and an alternate word from the same bank in
+       every cycle, twice the port.
+     - low
+     - The reference and the alternate have their own row banks. A narrow
+       partial tile may take an extra cycle per row.
+     - ``unit/merge`` (every tile width from 2 to 32), ``bayer_phases``,
+       ``throughput``
+   * - 19
+     - A fetcher that streams 4.5 words per window row would put half words
+       in the wrong bank.
+     - low
+     - None needed. The fetcher delivers five aligned words per row.
+     - ``unit/tile_fetch``
