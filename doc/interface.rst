@@ -927,11 +927,38 @@ block's pixels that lie inside the level are used, and ``P`` is their number.
    * - G2
      - rows ``8a .. 8a + 7``, columns ``8b .. 8b + 7``, with ``a = k >> 1``, ``b = j >> 1``
      - 2
-     - four times the vector of the tile's G3 block
+     - four times each seed of the block (see `Seeds at G2`_)
    * - G1
      - rows ``16 k .. 16 k + 15``, columns ``16 j .. 16 j + 15``
      - 2
      - four times the vector of the tile's G2 block
+
+Seeds at G2
+~~~~~~~~~~~
+
+G2 block ``(a, b)`` lies in G3 block ``(a3, b3)`` with ``a3 = a >> 2`` and
+``b3 = b >> 2``. It is searched around three seeds, each the final vector of a G3
+block. Two of them come from the G3 blocks nearest to the G2 block, because a
+coarse block on periodic texture can lock on an alias that its neighbours
+avoid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Seed
+     - G3 block
+   * - ``s0``
+     - ``(a3, b3)``
+   * - ``s1``
+     - ``(a3, b3 - 1)`` when ``(b & 3) < 2``, otherwise ``(a3, b3 + 1)``
+   * - ``s2``
+     - ``(a3 - 1, b3)`` when ``(a & 3) < 2``, otherwise ``(a3 + 1, b3)``
+
+The G3 blocks form a grid of ``ceil(H3 / 8)`` rows by ``ceil(W3 / 8)``
+columns. When the block named for ``s1`` or ``s2`` is outside the grid, the
+block on the other side of ``(a3, b3)`` is used instead. When that block is
+also outside, the seed is ``(0, 0)``.
 
 Cost of a candidate
 ~~~~~~~~~~~~~~~~~~~
@@ -949,7 +976,10 @@ Search order and the best candidate
 The candidates are ``p + (u, v)`` with ``|u|`` and ``|v|`` at most ``R``.
 They are visited in rings ``d = 0 .. R``, where ring ``d`` holds the offsets
 with ``max(|u|, |v|) = d``, and each ring in raster order (``v`` ascending,
-then ``u`` ascending). At G1 a candidate with a component of magnitude above
+then ``u`` ascending). At G2 the search runs once for each seed in the order
+``s0``, ``s1``, ``s2`` with ``p`` four times the seed, and the three runs form
+one sequence of visits. A seed equal to an earlier one is skipped, which does
+not change the result. At G1 a candidate with a component of magnitude above
 64 is not visited. Candidate ``a`` beats candidate ``b`` when ``SAD_a * n_b <
 SAD_b * n_a``, which compares mean differences without a division. The
 block's best candidate is the first one visited that is not rejected, and it
@@ -980,11 +1010,14 @@ candidate was accepted.
 Throughput
 ~~~~~~~~~~
 
-The estimator reads each block's reference and alternate windows once and
-evaluates one 16-pixel row of one candidate per cycle. A G1 search costs 25
-candidates of 16 rows, a G2 search 25 of 8 rows once per 2 x 2 tiles and a G3
-search 81 of 8 rows once per 8 x 8 tiles. Two vector sets are buffered ahead
-of the fetcher.
+The estimator reads each block's reference window once and its alternate
+window once per distinct seed, and evaluates one 16-pixel row of one
+candidate per cycle. A G1 search costs 25 candidates of 16 rows, a G2 search
+25 of 8 rows for each distinct seed (one to three) once per 2 x 2 tiles, and
+a G3 search 81 of 8 rows once per 8 x 8 tiles. A G2 block in the right or
+lower half of its G3 block can take a seed from the G3 block to the right or
+below, so that G3 search runs before the G2 search that needs it. Two vector
+sets are buffered ahead of the fetcher.
 
 Errors, halt and abort
 ----------------------

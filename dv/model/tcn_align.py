@@ -9,6 +9,8 @@ G1_BLOCK = 16
 G3_RADIUS = 4
 FINE_RADIUS = 2
 G1_LIMIT = 64
+# G2 blocks along each side of a G3 block
+G3_SPAN = 4
 
 
 def ring_order(radius):
@@ -33,6 +35,13 @@ class Costs:
         self.count = count
         self.accepted = accepted
         self.candidates = candidates
+
+    @staticmethod
+    def joined(parts):
+        return Costs(np.concatenate([c.sad for c in parts], axis=1),
+                     np.concatenate([c.count for c in parts], axis=1),
+                     np.concatenate([c.accepted for c in parts], axis=1),
+                     np.concatenate([c.candidates for c in parts], axis=1))
 
     def best(self):
         blocks, total = self.sad.shape
@@ -107,6 +116,27 @@ def block_grid(level, size):
     return grid_rows, grid_cols, size * a.reshape(-1), size * b.reshape(-1)
 
 
+# G2 seeds
+
+# the G3 block next to the one holding a G2 block, on the side of the G2 block's half, or on
+# the other side at the level's edge; -1 when the level is one block across
+def neighbour(index, far_half, count):
+    near = np.where(far_half, index + 1, index - 1)
+    other = np.where(far_half, index - 1, index + 1)
+    near = np.where((near < 0) | (near >= count), other, near)
+    return np.where((near < 0) | (near >= count), -1, near)
+
+
+def g2_seeds(g3, a, b):
+    rows3, cols3 = g3.shape[:2]
+    row3, col3 = a // G3_SPAN, b // G3_SPAN
+    side_col = neighbour(col3, b % G3_SPAN >= G3_SPAN // 2, cols3)
+    side_row = neighbour(row3, a % G3_SPAN >= G3_SPAN // 2, rows3)
+    beside = np.where(side_col[:, None] >= 0, g3[row3, np.maximum(side_col, 0)], 0)
+    across = np.where(side_row[:, None] >= 0, g3[np.maximum(side_row, 0), col3], 0)
+    return [g3[row3, col3], beside, across]
+
+
 # one alternate, coarse to fine
 
 def coarse_levels(ref_levels, alt_levels, ceiling):
@@ -118,10 +148,11 @@ def coarse_levels(ref_levels, alt_levels, ceiling):
     costs = block_costs(ref3, alt3, row0, col0, BLOCK, zero, G3_OFFSETS, ceiling)
     g3 = resolve(costs, rows3, cols3)
 
+    # a repeated seed is searched again, which cannot change the best candidate
     rows2, cols2, row0, col0 = block_grid(ref2, BLOCK)
-    a, b = row0 // BLOCK, col0 // BLOCK
-    prediction = 4 * g3[a >> 2, b >> 2]
-    costs = block_costs(ref2, alt2, row0, col0, BLOCK, prediction, FINE_OFFSETS, ceiling)
+    seeds = g2_seeds(g3, row0 // BLOCK, col0 // BLOCK)
+    costs = Costs.joined([block_costs(ref2, alt2, row0, col0, BLOCK, 4 * seed, FINE_OFFSETS,
+                                      ceiling) for seed in seeds])
     g2 = resolve(costs, rows2, cols2)
     return g3, g2
 
@@ -285,18 +316,21 @@ def scalar_cost(ref, alt, r0, c0, size, u, v, ceiling):
     return sad, count, 4 * count >= pixels
 
 
-def scalar_search(ref, alt, r0, c0, size, prediction, radius, ceiling, limit=None):
+def scalar_search(ref, alt, r0, c0, size, predictions, radius, ceiling, limit=None):
     results = []
-    for distance in range(radius + 1):
-        for v in range(-radius, radius + 1):
-            for u in range(-radius, radius + 1):
-                if max(abs(u), abs(v)) != distance:
-                    continue
-                cu, cv = prediction[0] + u, prediction[1] + v
-                if limit is not None and (abs(cu) > limit or abs(cv) > limit):
-                    continue
-                sad, count, ok = scalar_cost(ref, alt, r0, c0, size, cu, cv, ceiling)
-                results.append(((cu, cv), sad, count, ok))
+    for n, prediction in enumerate(predictions):
+        if prediction in predictions[:n]:
+            continue
+        for distance in range(radius + 1):
+            for v in range(-radius, radius + 1):
+                for u in range(-radius, radius + 1):
+                    if max(abs(u), abs(v)) != distance:
+                        continue
+                    cu, cv = prediction[0] + u, prediction[1] + v
+                    if limit is not None and (abs(cu) > limit or abs(cv) > limit):
+                        continue
+                    sad, count, ok = scalar_cost(ref, alt, r0, c0, size, cu, cv, ceiling)
+                    results.append(((cu, cv), sad, count, ok))
     best = None
     for vector, sad, count, ok in results:
         if ok and (best is None or sad * best[2] < best[1] * count):
@@ -318,7 +352,23 @@ def scalar_grid(ref, alt, size, predict, radius, ceiling):
     return final
 
 
-def scalar_estimate(desc, levels):
+def scalar_neighbour(index, far_half, count):
+    for side in ((1, -1) if far_half else (-1, 1)):
+        if 0 <= index + side < count:
+            return index + side
+    return None
+
+
+def scalar_seeds(g3, a, b, rows3, cols3):
+    row3, col3 = a // 4, b // 4
+    side_col = scalar_neighbour(col3, b % 4 >= 2, cols3)
+    side_row = scalar_neighbour(row3, a % 4 >= 2, rows3)
+    beside = (0, 0) if side_col is None else g3[row3, side_col]
+    across = (0, 0) if side_row is None else g3[side_row, col3]
+    return [tuple(4 * e for e in vector) for vector in (g3[row3, col3], beside, across)]
+
+
+def scalar_estimate(desc, levels, distinct=None):
     tile_cols, tile_rows = ceil_div(desc.width, TILE), ceil_div(desc.height, TILE)
     out = np.zeros((desc.frames, tile_rows, tile_cols, 2), dtype=np.int64)
     ref1, ref2, ref3 = levels[desc.ref_index]
@@ -326,15 +376,21 @@ def scalar_estimate(desc, levels):
         if f == desc.ref_index:
             continue
         alt1, alt2, alt3 = levels[f]
-        g3 = scalar_grid(ref3, alt3, BLOCK, lambda a, b: (0, 0), G3_RADIUS, desc.ceiling)
-        g2 = scalar_grid(ref2, alt2, BLOCK,
-                         lambda a, b: tuple(4 * e for e in g3[a >> 2, b >> 2]),
-                         FINE_RADIUS, desc.ceiling)
+        g3 = scalar_grid(ref3, alt3, BLOCK, lambda a, b: [(0, 0)], G3_RADIUS, desc.ceiling)
+        rows3, cols3 = ceil_div(ref3.shape[0], BLOCK), ceil_div(ref3.shape[1], BLOCK)
+
+        def predict(a, b):
+            seeds = scalar_seeds(g3, a, b, rows3, cols3)
+            if distinct is not None:
+                distinct.append(len(set(seeds)))
+            return seeds
+
+        g2 = scalar_grid(ref2, alt2, BLOCK, predict, FINE_RADIUS, desc.ceiling)
         final = {}
         for k in range(tile_rows):
             for j in range(tile_cols):
                 p = tuple(4 * e for e in g2[k >> 1, j >> 1])
-                best, table = scalar_search(ref1, alt1, 16 * k, 16 * j, 16, p, FINE_RADIUS,
+                best, table = scalar_search(ref1, alt1, 16 * k, 16 * j, 16, [p], FINE_RADIUS,
                                             desc.ceiling, G1_LIMIT)
                 if best is None:
                     final[k, j] = final[k, j - 1] if j else final[k - 1, 0] if k else (0, 0)
@@ -357,7 +413,9 @@ def self_test():
     import tcn_model as model
 
     rng = np.random.default_rng(21)
-    trials = [(160, 96, 0, 0), (130, 98, 1, 40), (256, 192, 2, 0), (320, 256, 0, 300)]
+    trials = [(160, 96, 0, 0), (130, 98, 1, 40), (256, 192, 2, 0), (320, 256, 0, 300),
+              (776, 520, 1, 20)]
+    distinct = []
     for width, height, reference, margin in trials:
         desc = model.Descriptor(mode=model.MODE_BRACKET, frames=3, width=width, height=height)
         desc.ref_index = reference
@@ -369,6 +427,11 @@ def self_test():
         for f in range(3):
             shift = rng.integers(-40, 41, 2) * 2
             frame = np.roll(base, (shift[1], shift[0]), axis=(0, 1))
+            # blocks of their own motion, so that the G2 seeds differ
+            for top in range(0, height - 256, 256):
+                for left in range(0, width - 256, 256):
+                    moved = np.roll(base, tuple(rng.integers(-60, 61, 2) * 2), axis=(0, 1))
+                    frame[top:top + 256, left:left + 256] = moved[top:top + 256, left:left + 256]
             frame = frame + rng.normal(0, 30, frame.shape)
             frame[20:40, 50:90] = 4095
             frame[64 * f:64 * f + 80, 32:120] = 4095
@@ -376,9 +439,12 @@ def self_test():
             desc.frame[f].gain = 256
             levels.append(model.pyramid(desc, f, stored))
         fast = estimate(desc, levels)
-        slow = scalar_estimate(desc, levels)
+        slow = scalar_estimate(desc, levels, distinct)
         assert (fast == slow).all(), f"{width}x{height}: vectorized and scalar search differ"
         print(f"ok   {width}x{height} ref {reference} margin {margin}")
+    for seeds in (2, 3):
+        assert distinct.count(seeds) > 0, f"no G2 block with {seeds} distinct seeds"
+    print(f"ok   G2 blocks with 1 to 3 distinct seeds: {[distinct.count(n) for n in range(1, 4)]}")
 
     scaled = rng.integers(-500, 5000, (2, 70, 100))
     clipped = scaled > 4000
