@@ -1011,13 +1011,32 @@ Throughput
 ~~~~~~~~~~
 
 The estimator reads each block's reference window once and its alternate
-window once per distinct seed, and evaluates one 16-pixel row of one
-candidate per cycle. A G1 search costs 25 candidates of 16 rows, a G2 search
-25 of 8 rows for each distinct seed (one to three) once per 2 x 2 tiles, and
-a G3 search 81 of 8 rows once per 8 x 8 tiles. A G2 block in the right or
-lower half of its G3 block can take a seed from the G3 block to the right or
-below, so that G3 search runs before the G2 search that needs it. Two vector
-sets are buffered ahead of the fetcher.
+window once per distinct seed. It evaluates 16 pixels of one candidate per
+cycle, which is one row of a G1 block or two rows of a G2 or G3 block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Search
+     - Cycles
+     - Once per
+   * - G1
+     - 25 x 16 = 400
+     - tile
+   * - G2
+     - 25 x 4 = 100 for each distinct seed, 100 to 300
+     - 2 x 2 tiles
+   * - G3
+     - 81 x 4 = 324
+     - 8 x 8 tiles
+
+Per tile and alternate the estimator therefore averages about 430 cycles
+with one distinct seed per G2 block and at most 480 with three, against the
+merge's 512. A G2 block in the right or lower half of its G3 block can take
+a seed from the G3 block to the right or below, so that G3 search must run
+before the G2 search that needs it. Two vector sets are buffered ahead of the
+fetcher.
 
 Errors, halt and abort
 ----------------------
