@@ -106,8 +106,7 @@ module tcn_me_search_checker (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    input logic compare_valid_i,
-    input logic compare_busy_i,
+    input logic compare_pending_i,
     input logic sad_valid_i,
     input logic compare_done_i,
     input logic search_valid_i,
@@ -121,9 +120,7 @@ module tcn_me_search_checker (
   // a candidate is decided before the next one arrives
   compare_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      sad_valid_i |-> !compare_busy_i || compare_valid_i && $past(
-      !compare_busy_i
-  ));
+      sad_valid_i |-> !compare_pending_i);
 
   result_not_with_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -165,19 +162,18 @@ bind tcn_motion_est tcn_motion_est_checker u_checker (
 );
 
 bind tcn_me_search tcn_me_search_checker u_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .flush_i        (flush_i),
-    .compare_valid_i(compare_valid),
-    .compare_busy_i (compare_busy),
-    .sad_valid_i    (sad_valid),
-    .compare_done_i (compare_done),
-    .search_valid_i (search_valid_i),
-    .search_ready_i (search_ready_o),
-    .write_i        (write_i),
-    .write_ref_i    (write_ref_i),
-    .write_bank_i   (write_bank_i),
-    .search_bank_i  (search_q.bank)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .flush_i          (flush_i),
+    .compare_pending_i(|u_compare.valid_q),
+    .sad_valid_i      (sad_valid),
+    .compare_done_i   (compare_done),
+    .search_valid_i   (search_valid_i),
+    .search_ready_i   (search_ready_o),
+    .write_i          (write_i),
+    .write_ref_i      (write_ref_i),
+    .write_bank_i     (write_bank_i),
+    .search_bank_i    (search_q.bank)
 );
 
 module tcn_me_reader_checker (

@@ -3,12 +3,14 @@ package tcn_me_pkg;
   import tcn_pkg::*;
 
   localparam int unsigned LANES = 16;
+  localparam int unsigned HALF_LANES = LANES / 2;
   localparam int unsigned WIN_COLS = 20;
   localparam int unsigned ROW_W = 5;
   localparam int unsigned COL_W = 5;
   localparam int unsigned COORD_W = 16;
   localparam int unsigned SAD_W = 24;
   localparam int unsigned N_W = 9;
+  localparam int unsigned LEFT_W = SAD_W + 2;
   localparam int unsigned CAND_W = 7;
   localparam int unsigned MAX_CANDS = 81;
   localparam logic signed [COORD_W-1:0] G1_LIMIT = 16'sd64;
@@ -36,12 +38,15 @@ package tcn_me_pkg;
     logic to_ref;
     logic bank;
     logic [FRAME_W-1:0] frame;
+    logic wide;
     logic keep;
     logic reuse;
   } tcn_me_load_t;
 
-  // one block search
+  // one search segment, around one prediction
   typedef struct packed {
+    logic first;
+    logic last;
     logic bank;
     logic wide;
     logic limit;
@@ -58,10 +63,11 @@ package tcn_me_pkg;
     logic [CEIL_W-1:0] ceiling;
   } tcn_me_search_t;
 
+  // best candidate of the block, valid with the last segment
   typedef struct packed {
     logic best_valid;
-    logic signed [3:0] best_dx;
-    logic signed [3:0] best_dy;
+    logic signed [COORD_W-1:0] best_x;
+    logic signed [COORD_W-1:0] best_y;
     logic left_kept;
   } tcn_me_result_t;
 

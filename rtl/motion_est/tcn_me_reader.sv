@@ -20,6 +20,7 @@ module tcn_me_reader
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                     write_o,
     output logic                     write_ref_o,
+    output logic                     write_wide_o,
     output logic                     write_bank_o,
     output logic         [ROW_W-1:0] write_row_o,
     output tcn_me_row_t              write_data_o,
@@ -342,6 +343,7 @@ module tcn_me_reader
 
   assign write_o      = extract_q;
   assign write_ref_o  = load_q.to_ref;
+  assign write_wide_o = load_q.wide;
   assign write_bank_o = load_q.bank;
   assign write_row_o  = extract_row_q;
   assign done_o       = extract_q && (extract_row_q == load_q.rows - 1'b1);

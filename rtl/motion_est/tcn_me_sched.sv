@@ -23,22 +23,39 @@ module tcn_me_sched
 );
 
   localparam int unsigned G3_COLS = 32;
+  localparam int unsigned G3_ROWS_KEPT = 4;
   localparam int unsigned G2_COLS = 128;
+  localparam int unsigned SEEDS = 3;
+  localparam int unsigned G3ColW = $clog2(G3_COLS);
+  localparam int unsigned G3SlotW = $clog2(G3_ROWS_KEPT);
+  localparam int unsigned G2ColW = $clog2(G2_COLS);
+  localparam int unsigned GridW = TILE_ROW_W + 1;
 
   typedef enum logic [3:0] {
     StIdle,
     StTile,
+    StItem,
     StRefBase,
     StRefLoad,
     StRefWait,
     StAltSelect,
     StPredRead,
     StPredLatch,
+    StSeedSelect,
     StAltLoad,
     StAltWait,
     StSearch,
     StPush
   } state_e;
+
+  // searches of one tile, in this order
+  typedef enum logic [2:0] {
+    ItemG3First = 3'd0,
+    ItemG3Right = 3'd1,
+    ItemG3Below = 3'd2,
+    ItemG2      = 3'd3,
+    ItemG1      = 3'd4
+  } item_e;
 
   typedef struct packed {
     logic [FRAME_W-1:0] ref_index;
@@ -55,14 +72,32 @@ module tcn_me_sched
     logic signed [COORD_W-1:0] y;
   } point_t;
 
+  typedef struct packed {
+    logic present;
+    logic [G3ColW-1:0] index;
+  } side_t;
+
   state_e state_q;
   job_t job_q;
+  item_e item_q;
+  item_e item_first;
+  item_e item_after;
+  logic [ItemG1:0] items_needed;
   tcn_me_level_e level_q;
   logic [TILE_ROW_W-1:0] tile_row_q;
   logic [TILE_COL_W-1:0] tile_col_q;
+  logic [TILE_ROW_W-1:0] block_a_q;
+  logic [TILE_COL_W-1:0] block_b_q;
   logic [FRAME_W:0] alt_q;
   logic [FRAME_W-1:0] alt;
   logic last_tile;
+
+  // g3 grid
+  logic [GridW-1:0] g3_rows;
+  logic [GridW-1:0] g3_cols;
+  logic [GridW-1:0] tile_a3;
+  logic [GridW-1:0] tile_b3;
+  logic g3_corner;
 
   // level geometry
   logic [31:0] level_offset;
@@ -73,35 +108,50 @@ module tcn_me_sched
   logic wide;
   logic [COORD_W-1:0] block_row;
   logic [COORD_W-1:0] block_col;
+  logic first_block;
   logic [4:0] rows_in_q;
   logic [4:0] cols_in_q;
   logic [N_W-1:0] pixels_q;
   logic [34:0] frame_offset_q;
 
+  // seeds of a g2 block
+  logic [GridW-1:0] seed_a3;
+  logic [GridW-1:0] seed_b3;
+  side_t side_col;
+  side_t side_row;
+  logic [SEEDS-1:0] seed_present;
+  tcn_vec_t [SEEDS-1:0] seed_q;
+  logic [SEEDS:0] seed_skip;
+  logic [1:0] seed_index_q;
+  logic [1:0] seeds_last;
+  logic later_seed;
+  logic segment_q;
+
   // vector buffers
-  logic [4:0] g3_col;
-  logic [6:0] g2_col;
+  logic [1:0] read_index_q;
+  logic [1:0] read_slot_q;
+  logic read_valid_q;
   logic g3_write;
   logic g2_write;
-  logic [FRAME_W+4:0] g3_raddr;
-  logic [FRAME_W+6:0] g2_raddr;
+  logic [FRAME_W+G3SlotW+G3ColW-1:0] g3_raddr;
+  logic [FRAME_W+G2ColW-1:0] g2_raddr;
   tcn_vec_t g3_rdata;
   tcn_vec_t g2_rdata;
   tcn_vec_t final_vec_q;
+  tcn_vec_t fallback_q;
   tcn_vec_t [MAX_FRAMES-1:0] left_q;
   tcn_vec_t [MAX_FRAMES-1:0] row_first_q;
   tcn_vec_t [MAX_FRAMES-1:0] vec_set_q;
   point_t pred_q;
-  point_t fallback_q;
 
   // search in flight
   logic search_busy_q;
+  logic search_last_q;
   logic store_q;
   logic bank_q;
   logic handoff;
   logic [FRAME_W-1:0] search_alt_q;
-  point_t search_pred_q;
-  point_t search_fallback_q;
+  tcn_vec_t search_fallback_q;
   point_t left;
   point_t left_step;
   logic left_exists;
@@ -121,9 +171,53 @@ module tcn_me_sched
     return (room > 8) ? 5'd8 : 5'(room);
   endfunction
 
+  // the g3 block beside another, on the side of the g2 block's half when that is in the grid
+  function automatic side_t neighbour(logic [GridW-1:0] index, logic far_half,
+                                      logic [GridW-1:0] count);
+    logic lower;
+    logic upper;
+    lower = (index != '0);
+    upper = (index + 1'b1 < count);
+    if (far_half ? upper : lower) begin
+      return '{present: 1'b1, index: G3ColW'(far_half ? index + 1'b1 : index - 1'b1)};
+    end
+    if (far_half ? lower : upper) begin
+      return '{present: 1'b1, index: G3ColW'(far_half ? index - 1'b1 : index + 1'b1)};
+    end
+    return '{present: 1'b0, index: '0};
+  endfunction
+
   assign alt = alt_q[FRAME_W-1:0];
   assign last_tile = (32'(tile_row_q) == 32'(job_q.layout.tile_rows) - 1)
                      && (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1);
+
+  // searches of this tile
+  assign g3_rows = (GridW'(job_q.layout.tile_rows) + GridW'(7)) >> 3;
+  assign g3_cols = (GridW'(job_q.layout.tile_cols) + GridW'(7)) >> 3;
+  assign tile_a3 = GridW'(tile_row_q >> 3);
+  assign tile_b3 = GridW'(tile_col_q >> 3);
+  assign g3_corner = (tile_row_q[2:0] == '0) && (tile_col_q[2:0] == '0);
+
+  // g3 runs a block row ahead, and along the first row a block ahead, so that the blocks
+  // below and to the right are known before a g2 block takes them as seeds.
+  assign items_needed[ItemG3First] = g3_corner && (tile_row_q == '0) && (tile_col_q == '0);
+  assign items_needed[ItemG3Right] = g3_corner && (tile_row_q == '0) && (tile_b3 + 1'b1 < g3_cols);
+  assign items_needed[ItemG3Below] = g3_corner && (tile_a3 + 1'b1 < g3_rows);
+  assign items_needed[ItemG2] = !tile_row_q[0] && !tile_col_q[0];
+  assign items_needed[ItemG1] = 1'b1;
+
+  always_comb begin
+    item_first = ItemG1;
+    item_after = ItemG1;
+    for (int item = int'(ItemG1) - 1; item >= 0; item--) begin
+      if (items_needed[item]) begin
+        item_first = item_e'(item);
+        if (3'(item) > item_q) begin
+          item_after = item_e'(item);
+        end
+      end
+    end
+  end
 
   always_comb begin
     unique case (level_q)
@@ -134,8 +228,6 @@ module tcn_me_sched
         level_height = job_q.layout.g3_height;
         radius       = 3'd4;
         wide         = 1'b0;
-        block_row    = COORD_W'({tile_row_q[TILE_ROW_W-1:3], 3'd0});
-        block_col    = COORD_W'({tile_col_q[TILE_COL_W-1:3], 3'd0});
       end
       LEVEL_G2: begin
         level_offset = job_q.layout.g2_offset;
@@ -144,8 +236,6 @@ module tcn_me_sched
         level_height = job_q.layout.g2_height;
         radius       = 3'd2;
         wide         = 1'b0;
-        block_row    = COORD_W'({tile_row_q[TILE_ROW_W-1:1], 3'd0});
-        block_col    = COORD_W'({tile_col_q[TILE_COL_W-1:1], 3'd0});
       end
       default: begin
         level_offset = job_q.layout.g1_offset;
@@ -154,26 +244,34 @@ module tcn_me_sched
         level_height = job_q.layout.g1_height;
         radius       = 3'd2;
         wide         = 1'b1;
-        block_row    = COORD_W'({tile_row_q, 4'd0});
-        block_col    = COORD_W'({tile_col_q, 4'd0});
       end
     endcase
   end
 
-  // tile and level sequencing
+  assign block_row   = wide ? COORD_W'({block_a_q, 4'd0}) : COORD_W'({block_a_q, 3'd0});
+  assign block_col   = wide ? COORD_W'({block_b_q, 4'd0}) : COORD_W'({block_b_q, 3'd0});
+  assign first_block = (block_a_q == '0) && (block_b_q == '0);
+
+  // tile and item sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= StIdle;
-      level_q    <= LEVEL_G3;
-      tile_row_q <= '0;
-      tile_col_q <= '0;
-      alt_q      <= '0;
+      state_q      <= StIdle;
+      item_q       <= ItemG1;
+      level_q      <= LEVEL_G3;
+      tile_row_q   <= '0;
+      tile_col_q   <= '0;
+      alt_q        <= '0;
+      read_index_q <= '0;
+      seed_index_q <= '0;
     end else if (flush_i) begin
-      state_q    <= StIdle;
-      level_q    <= LEVEL_G3;
-      tile_row_q <= '0;
-      tile_col_q <= '0;
-      alt_q      <= '0;
+      state_q      <= StIdle;
+      item_q       <= ItemG1;
+      level_q      <= LEVEL_G3;
+      tile_row_q   <= '0;
+      tile_col_q   <= '0;
+      alt_q        <= '0;
+      read_index_q <= '0;
+      seed_index_q <= '0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -184,14 +282,12 @@ module tcn_me_sched
           end
         end
         StTile: begin
+          state_q <= StItem;
+          item_q  <= item_first;
+        end
+        StItem: begin
           state_q <= StRefBase;
-          if ((tile_row_q[2:0] == '0) && (tile_col_q[2:0] == '0)) begin
-            level_q <= LEVEL_G3;
-          end else if (!tile_row_q[0] && !tile_col_q[0]) begin
-            level_q <= LEVEL_G2;
-          end else begin
-            level_q <= LEVEL_G1;
-          end
+          level_q <= (item_q == ItemG1) ? LEVEL_G1 : (item_q == ItemG2) ? LEVEL_G2 : LEVEL_G3;
         end
         StRefBase: state_q <= StRefLoad;
         StRefLoad: begin
@@ -209,20 +305,39 @@ module tcn_me_sched
           if (alt_q == (FRAME_W + 1)'(job_q.frames)) begin
             if (search_busy_q) begin
               state_q <= StAltSelect;
-            end else if (level_q == LEVEL_G1) begin
+            end else if (item_q == ItemG1) begin
               state_q <= StPush;
             end else begin
-              state_q <= StRefBase;
-              level_q <= (level_q == LEVEL_G3) ? LEVEL_G2 : LEVEL_G1;
+              state_q <= StItem;
+              item_q  <= item_after;
             end
           end else if (alt == job_q.ref_index) begin
             alt_q <= alt_q + 1'b1;
           end else begin
-            state_q <= StPredRead;
+            state_q      <= StPredRead;
+            read_index_q <= '0;
           end
         end
-        StPredRead: state_q <= StPredLatch;
-        StPredLatch: state_q <= StAltLoad;
+        StPredRead: begin
+          read_index_q <= read_index_q + 1'b1;
+          if (read_index_q == seeds_last) begin
+            state_q <= StPredLatch;
+          end
+        end
+        StPredLatch: begin
+          state_q      <= StSeedSelect;
+          seed_index_q <= '0;
+        end
+        StSeedSelect: begin
+          if (seed_index_q > seeds_last) begin
+            state_q <= StAltSelect;
+            alt_q   <= alt_q + 1'b1;
+          end else if (seed_skip[seed_index_q]) begin
+            seed_index_q <= seed_index_q + 1'b1;
+          end else begin
+            state_q <= StAltLoad;
+          end
+        end
         StAltLoad: begin
           if (load_ready_i) begin
             state_q <= StAltWait;
@@ -235,8 +350,8 @@ module tcn_me_sched
         end
         StSearch: begin
           if (handoff) begin
-            state_q <= StAltSelect;
-            alt_q   <= alt_q + 1'b1;
+            state_q      <= StSeedSelect;
+            seed_index_q <= seed_index_q + 1'b1;
           end
         end
         StPush: begin
@@ -254,7 +369,7 @@ module tcn_me_sched
             end
           end
         end
-        default: state_q <= StIdle;
+        default:   state_q <= StIdle;
       endcase
     end
   end
@@ -270,6 +385,34 @@ module tcn_me_sched
           margin: jc_mg_job_i.desc.align_margin,
           layout: jc_mg_job_i.layout
       };
+    end
+  end
+
+  // block of the item
+  always_ff @(posedge clk_i) begin
+    if (state_q == StItem) begin
+      unique case (item_q)
+        ItemG3First: begin
+          block_a_q <= '0;
+          block_b_q <= '0;
+        end
+        ItemG3Right: begin
+          block_a_q <= '0;
+          block_b_q <= TILE_COL_W'(tile_b3 + 1'b1);
+        end
+        ItemG3Below: begin
+          block_a_q <= TILE_ROW_W'(tile_a3 + 1'b1);
+          block_b_q <= TILE_COL_W'(tile_b3);
+        end
+        ItemG2: begin
+          block_a_q <= tile_row_q >> 1;
+          block_b_q <= tile_col_q >> 1;
+        end
+        default: begin
+          block_a_q <= tile_row_q;
+          block_b_q <= tile_col_q;
+        end
+      endcase
     end
   end
 
@@ -301,6 +444,7 @@ module tcn_me_sched
     load_o.to_ref       = (state_q == StRefLoad);
     load_o.bank         = bank_q;
     load_o.frame        = alt;
+    load_o.wide         = wide;
     load_o.keep         = (state_q == StAltLoad) && (level_q == LEVEL_G1);
     load_o.reuse        = load_o.keep && (tile_col_q != '0);
     if (state_q == StRefLoad) begin
@@ -316,21 +460,63 @@ module tcn_me_sched
     end
   end
 
-  // vector buffers
-  assign g3_col   = tile_col_q[7:3];
-  assign g2_col   = tile_col_q[7:1];
-  assign g3_raddr = {alt, (level_q == LEVEL_G3 && g3_col != '0) ? g3_col - 1'b1 : g3_col};
-  assign g2_raddr = {alt, (level_q == LEVEL_G2 && g2_col != '0) ? g2_col - 1'b1 : g2_col};
+  // seeds, from the g3 block holding the g2 block and its nearest neighbours
+  assign seed_a3      = GridW'(block_a_q >> 2);
+  assign seed_b3      = GridW'(block_b_q >> 2);
+  assign side_col     = neighbour(seed_b3, block_b_q[1], g3_cols);
+  assign side_row     = neighbour(seed_a3, block_a_q[1], g3_rows);
+  assign seed_present = {side_row.present, side_col.present, 1'b1};
+  assign seeds_last   = (level_q == LEVEL_G2) ? 2'd2 : 2'd0;
+
+  // a seed equal to an earlier one is not searched again
+  assign seed_skip[0] = 1'b0;
+  assign seed_skip[1] = (seed_q[1] == seed_q[0]);
+  assign seed_skip[2] = (seed_q[2] == seed_q[0]) || (seed_q[2] == seed_q[1]);
+  assign seed_skip[3] = 1'b1;
+
+  always_comb begin
+    later_seed = 1'b0;
+    for (int seed = 1; seed < SEEDS; seed++) begin
+      if ((2'(seed) > seed_index_q) && (2'(seed) <= seeds_last) && !seed_skip[seed]) begin
+        later_seed = 1'b1;
+      end
+    end
+  end
+
+  // vector buffers; g3 keeps four block rows of every frame, g2 one block row
+  always_comb begin
+    g3_raddr = {alt, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q)};
+    g2_raddr = {alt, G2ColW'(block_b_q >> 1)};
+    unique case (level_q)
+      LEVEL_G3: begin
+        if (block_b_q != '0) begin
+          g3_raddr = {alt, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q - 1'b1)};
+        end else begin
+          g3_raddr = {alt, G3SlotW'(block_a_q - 1'b1), G3ColW'(0)};
+        end
+      end
+      LEVEL_G2: begin
+        unique case (read_index_q)
+          2'd1: g3_raddr = {alt, seed_a3[G3SlotW-1:0], side_col.index};
+          2'd2: g3_raddr = {alt, G3SlotW'(side_row.index), G3ColW'(seed_b3)};
+          default: g3_raddr = {alt, seed_a3[G3SlotW-1:0], G3ColW'(seed_b3)};
+        endcase
+        g2_raddr = {alt, (block_b_q != '0) ? G2ColW'(block_b_q - 1'b1) : G2ColW'(0)};
+      end
+      default: ;
+    endcase
+  end
+
   assign g3_write = store_q && (level_q == LEVEL_G3);
   assign g2_write = store_q && (level_q == LEVEL_G2);
 
   tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * G3_COLS),
+      .DEPTH(MAX_FRAMES * G3_ROWS_KEPT * G3_COLS),
       .WIDTH($bits(tcn_vec_t))
   ) u_g3_vectors (
       .clk_i  (clk_i),
       .we_i   (g3_write),
-      .waddr_i({search_alt_q, g3_col}),
+      .waddr_i({search_alt_q, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q)}),
       .wdata_i(final_vec_q),
       .re_i   (state_q == StPredRead),
       .raddr_i(g3_raddr),
@@ -343,42 +529,63 @@ module tcn_me_sched
   ) u_g2_vectors (
       .clk_i  (clk_i),
       .we_i   (g2_write),
-      .waddr_i({search_alt_q, g2_col}),
+      .waddr_i({search_alt_q, G2ColW'(block_b_q)}),
       .wdata_i(final_vec_q),
-      .re_i   (state_q == StPredRead),
+      .re_i   ((state_q == StPredRead) && (read_index_q == '0)),
       .raddr_i(g2_raddr),
       .rdata_o(g2_rdata)
   );
 
-  // prediction and fallback
+  // seeds and fallback
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= (state_q == StPredRead);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (state_q == StPredLatch) begin
+    if (state_q == StPredRead) begin
+      read_slot_q <= read_index_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
       unique case (level_q)
         LEVEL_G3: begin
-          pred_q     <= '{x: '0, y: '0};
-          fallback_q <= '{x: widen(g3_rdata.dx), y: widen(g3_rdata.dy)};
-          if ((tile_row_q[7:3] == '0) && (g3_col == '0)) begin
-            fallback_q <= '{x: '0, y: '0};
-          end
+          seed_q[0]  <= '0;
+          fallback_q <= first_block ? '0 : g3_rdata;
         end
         LEVEL_G2: begin
-          pred_q     <= '{x: widen(g3_rdata.dx) <<< 2, y: widen(g3_rdata.dy) <<< 2};
-          fallback_q <= '{x: widen(g2_rdata.dx), y: widen(g2_rdata.dy)};
-          if ((tile_row_q[7:1] == '0) && (g2_col == '0)) begin
-            fallback_q <= '{x: '0, y: '0};
+          seed_q[read_slot_q] <= seed_present[read_slot_q] ? g3_rdata : '0;
+          if (read_slot_q == '0) begin
+            fallback_q <= first_block ? '0 : g2_rdata;
           end
         end
         default: begin
-          pred_q <= '{x: widen(g2_rdata.dx) <<< 2, y: widen(g2_rdata.dy) <<< 2};
+          seed_q[0] <= g2_rdata;
           if (tile_col_q != '0) begin
-            fallback_q <= '{x: widen(left_q[alt].dx), y: widen(left_q[alt].dy)};
+            fallback_q <= left_q[alt];
           end else if (tile_row_q != '0) begin
-            fallback_q <= '{x: widen(row_first_q[alt].dx), y: widen(row_first_q[alt].dy)};
+            fallback_q <= row_first_q[alt];
           end else begin
-            fallback_q <= '{x: '0, y: '0};
+            fallback_q <= '0;
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StSeedSelect) && (seed_index_q <= seeds_last)) begin
+      pred_q <= '{
+          x: widen(seed_q[seed_index_q].dx) <<< 2,
+          y: widen(seed_q[seed_index_q].dy) <<< 2
+      };
     end
   end
 
@@ -393,10 +600,12 @@ module tcn_me_sched
                           && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
 
   // the next window loads into the other bank while this search runs, but a
-  // search waits until the one before it has stored its vector.
+  // search waits until the one before it has finished.
   assign search_valid_o = (state_q == StSearch) && !search_busy_q;
   assign handoff = search_valid_o && search_ready_i;
   assign search_o = '{
+          first: !segment_q,
+          last: !later_seed,
           bank: bank_q,
           wide: wide,
           limit: (level_q == LEVEL_G1),
@@ -416,18 +625,28 @@ module tcn_me_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       search_busy_q <= 1'b0;
+      search_last_q <= 1'b0;
+      segment_q     <= 1'b0;
       store_q       <= 1'b0;
       bank_q        <= 1'b0;
     end else if (flush_i) begin
       search_busy_q <= 1'b0;
+      search_last_q <= 1'b0;
+      segment_q     <= 1'b0;
       store_q       <= 1'b0;
       bank_q        <= 1'b0;
     end else begin
-      store_q <= search_busy_q && result_valid_i;
+      store_q <= search_busy_q && result_valid_i && search_last_q;
+      if (state_q == StPredRead) begin
+        segment_q <= 1'b0;
+      end else if (handoff) begin
+        segment_q <= 1'b1;
+      end
       if (handoff) begin
         search_busy_q <= 1'b1;
+        search_last_q <= !later_seed;
         bank_q        <= !bank_q;
-      end else if (store_q) begin
+      end else if (store_q || (result_valid_i && !search_last_q)) begin
         search_busy_q <= 1'b0;
       end
     end
@@ -436,22 +655,20 @@ module tcn_me_sched
   always_ff @(posedge clk_i) begin
     if (handoff) begin
       search_alt_q      <= alt;
-      search_pred_q     <= pred_q;
       search_fallback_q <= fallback_q;
     end
   end
 
   // final vector
   always_ff @(posedge clk_i) begin
-    if (search_busy_q && result_valid_i) begin
+    if (search_busy_q && result_valid_i && search_last_q) begin
       if ((level_q == LEVEL_G1) && result_i.left_kept) begin
         final_vec_q <= left_q[search_alt_q];
       end else if (result_i.best_valid) begin
-        final_vec_q.dx <= VEC_W'(search_pred_q.x + COORD_W'(result_i.best_dx));
-        final_vec_q.dy <= VEC_W'(search_pred_q.y + COORD_W'(result_i.best_dy));
+        final_vec_q.dx <= VEC_W'(result_i.best_x);
+        final_vec_q.dy <= VEC_W'(result_i.best_y);
       end else begin
-        final_vec_q.dx <= VEC_W'(search_fallback_q.x);
-        final_vec_q.dy <= VEC_W'(search_fallback_q.y);
+        final_vec_q <= search_fallback_q;
       end
     end
   end

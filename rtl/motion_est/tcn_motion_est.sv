@@ -63,6 +63,7 @@ module tcn_motion_est
   logic load_done;
   logic write;
   logic write_ref;
+  logic write_wide;
   logic write_bank;
   logic [ROW_W-1:0] write_row;
   tcn_me_row_t write_data;
@@ -117,6 +118,7 @@ module tcn_motion_est
       .tf_me_rd_dat_i      (tf_me_rd_dat_i),
       .write_o             (write),
       .write_ref_o         (write_ref),
+      .write_wide_o        (write_wide),
       .write_bank_o        (write_bank),
       .write_row_o         (write_row),
       .write_data_o        (write_data),
@@ -130,6 +132,7 @@ module tcn_motion_est
       .flush_i       (jc_all_flush_i),
       .write_i       (write),
       .write_ref_i   (write_ref),
+      .write_wide_i  (write_wide),
       .write_bank_i  (write_bank),
       .write_row_i   (write_row),
       .write_data_i  (write_data),

@@ -20,6 +20,8 @@ module tb_motion_est;
     int shift_x[MAX_FRAMES];
     int shift_y[MAX_FRAMES];
     int right_shift_x[MAX_FRAMES];
+    int lower_extra_y[MAX_FRAMES];
+    bit all_seed_counts;
     int saturate_frame;
     int vec_ready_pct;
     int req_ready_pct;
@@ -105,6 +107,7 @@ module tb_motion_est;
   int fallbacks;
   int kept;
   int moved;
+  int distinct[3];
 
   function automatic int up64(int value);
     return (value + 63) / 64 * 64;
@@ -161,7 +164,7 @@ module tb_motion_est;
     int sx, sy, scale, value, rr, cc, amplitude;
     scale = (l == 0) ? 1 : (l == 1) ? 4 : 16;
     sx = (c < level[l].width / 2) ? cfg.shift_x[f] : cfg.right_shift_x[f];
-    sy = cfg.shift_y[f];
+    sy = cfg.shift_y[f] + ((r < level[l].height / 2) ? 0 : cfg.lower_extra_y[f]);
     sx = (sx >= 0) ? (sx + scale / 2) / scale : -((-sx + scale / 2) / scale);
     sy = (sy >= 0) ? (sy + scale / 2) / scale : -((-sy + scale / 2) / scale);
     rr = r + sy;
@@ -206,11 +209,13 @@ module tb_motion_est;
     return memory.exists(addr) ? int'(memory[addr]) : 0;
   endfunction
 
-  // reference model of one block search
-  function automatic void search(
-      input int f, input int l, input int r0, input int c0, input int size, input int px,
-      input int py, input int radius, input bit limit, input bit has_left, input int lx,
-      input int ly, output bit found, output int bx, output int by, output bit keep_left);
+  // reference model of one block search, around one or more predictions visited as one
+  // sequence; a prediction equal to an earlier one is not visited again
+  function automatic void search(input int f, input int l, input int r0, input int c0,
+                                 input int size, input int px[3], input int py[3],
+                                 input int predictions, input int radius, input bit limit,
+                                 input bit has_left, input int lx, input int ly, output bit found,
+                                 output int bx, output int by, output bit keep_left);
     int ref_frame, pixels, rows_in, cols_in;
     longint best_sad, best_n, left_sad, left_n;
     bit left_ok;
@@ -227,40 +232,48 @@ module tb_motion_est;
     best_n = 0;
     left_sad = 0;
     left_n = 0;
-    for (int d = 0; d <= radius; d++) begin
-      for (int v = -d; v <= d; v++) begin
-        for (int u = -d; u <= d; u++) begin
-          longint sad, n;
-          int cu, cv;
-          if ((u != d) && (u != -d) && (v != d) && (v != -d)) continue;
-          cu = px + u;
-          cv = py + v;
-          if (limit && ((cu > Limit) || (cu < -Limit) || (cv > Limit) || (cv < -Limit))) continue;
-          sad = 0;
-          n   = 0;
-          for (int r = r0; r < r0 + rows_in; r++) begin
-            for (int c = c0; c < c0 + cols_in; c++) begin
-              int x, y;
-              x = pixel(ref_frame, l, r, c);
-              y = pixel(f, l, r + cv, c + cu);
-              if ((x < cfg.ceiling) && (y < cfg.ceiling)) begin
-                sad += (x > y) ? x - y : y - x;
-                n++;
+    for (int p = 0; p < predictions; p++) begin
+      bit repeated;
+      repeated = 0;
+      for (int q = 0; q < p; q++) begin
+        if ((px[q] == px[p]) && (py[q] == py[p])) repeated = 1;
+      end
+      if (repeated) continue;
+      for (int d = 0; d <= radius; d++) begin
+        for (int v = -d; v <= d; v++) begin
+          for (int u = -d; u <= d; u++) begin
+            longint sad, n;
+            int cu, cv;
+            if ((u != d) && (u != -d) && (v != d) && (v != -d)) continue;
+            cu = px[p] + u;
+            cv = py[p] + v;
+            if (limit && ((cu > Limit) || (cu < -Limit) || (cv > Limit) || (cv < -Limit))) continue;
+            sad = 0;
+            n   = 0;
+            for (int r = r0; r < r0 + rows_in; r++) begin
+              for (int c = c0; c < c0 + cols_in; c++) begin
+                int x, y;
+                x = pixel(ref_frame, l, r, c);
+                y = pixel(f, l, r + cv, c + cu);
+                if ((x < cfg.ceiling) && (y < cfg.ceiling)) begin
+                  sad += (x > y) ? x - y : y - x;
+                  n++;
+                end
               end
             end
-          end
-          if (4 * n < pixels) continue;
-          if (has_left && (cu == lx) && (cv == ly)) begin
-            left_ok  = 1;
-            left_sad = sad;
-            left_n   = n;
-          end
-          if (!found || (sad * best_n < best_sad * n)) begin
-            found = 1;
-            best_sad = sad;
-            best_n = n;
-            bx = cu;
-            by = cv;
+            if (4 * n < pixels) continue;
+            if (has_left && (cu == lx) && (cv == ly)) begin
+              left_ok  = 1;
+              left_sad = sad;
+              left_n   = n;
+            end
+            if (!found || (sad * best_n < best_sad * n)) begin
+              found = 1;
+              best_sad = sad;
+              best_n = n;
+              bx = cu;
+              by = cv;
+            end
           end
         end
       end
@@ -270,9 +283,18 @@ module tb_motion_est;
     end
   endfunction
 
+  // the g3 block across one side of a g2 block: the named one, else the one on the other side,
+  // else none (-1)
+  function automatic int across(int named, int home, int count);
+    if ((named >= 0) && (named < count)) return named;
+    if ((2 * home - named >= 0) && (2 * home - named < count)) return 2 * home - named;
+    return -1;
+  endfunction
+
   function automatic void model();
     int tile_cols, tile_rows, g3_cols, g3_rows, g2_cols, g2_rows;
     int g3x[int], g3y[int], g2x[int], g2y[int], g1x[int], g1y[int];
+    int px[3], py[3];
     tcn_vec_t [MAX_FRAMES-1:0] set;
     bit found, keep;
     int bx, by;
@@ -280,19 +302,22 @@ module tb_motion_est;
     fallbacks = 0;
     kept = 0;
     moved = 0;
+    distinct = '{0, 0, 0};
     tile_cols = (cfg.width + 31) / 32;
     tile_rows = (cfg.height + 31) / 32;
-    g3_cols = (tile_cols + 7) / 8;
-    g3_rows = (tile_rows + 7) / 8;
-    g2_cols = (tile_cols + 1) / 2;
-    g2_rows = (tile_rows + 1) / 2;
+    g3_cols = (level[2].width + 7) / 8;
+    g3_rows = (level[2].height + 7) / 8;
+    g2_cols = (level[1].width + 7) / 8;
+    g2_rows = (level[1].height + 7) / 8;
     for (int f = 0; f < cfg.frames; f++) begin
       if (f == cfg.ref_index) continue;
       for (int a = 0; a < g3_rows; a++) begin
         for (int b = 0; b < g3_cols; b++) begin
           int key;
           key = f * 65536 + a * 256 + b;
-          search(f, 2, 8 * a, 8 * b, 8, 0, 0, 4, 0, 0, 0, 0, found, bx, by, keep);
+          px  = '{0, 0, 0};
+          py  = '{0, 0, 0};
+          search(f, 2, 8 * a, 8 * b, 8, px, py, 1, 4, 0, 0, 0, 0, found, bx, by, keep);
           if (!found) begin
             int from;
             from = (b > 0) ? key - 1 : (a > 0) ? key - 256 : -1;
@@ -305,11 +330,25 @@ module tb_motion_est;
       end
       for (int a = 0; a < g2_rows; a++) begin
         for (int b = 0; b < g2_cols; b++) begin
-          int key, parent;
+          int key, a3, b3, beside, above;
+          int unique_seeds;
           key = f * 65536 + a * 256 + b;
-          parent = f * 65536 + (a >> 2) * 256 + (b >> 2);
-          search(f, 1, 8 * a, 8 * b, 8, 4 * g3x[parent], 4 * g3y[parent], 2, 0, 0, 0, 0, found, bx,
-                 by, keep);
+          a3 = a / 4;
+          b3 = b / 4;
+          beside = across((b % 4 < 2) ? b3 - 1 : b3 + 1, b3, g3_cols);
+          above = across((a % 4 < 2) ? a3 - 1 : a3 + 1, a3, g3_rows);
+          px[0] = 4 * g3x[f*65536+a3*256+b3];
+          py[0] = 4 * g3y[f*65536+a3*256+b3];
+          px[1] = (beside < 0) ? 0 : 4 * g3x[f*65536+a3*256+beside];
+          py[1] = (beside < 0) ? 0 : 4 * g3y[f*65536+a3*256+beside];
+          px[2] = (above < 0) ? 0 : 4 * g3x[f*65536+above*256+b3];
+          py[2] = (above < 0) ? 0 : 4 * g3y[f*65536+above*256+b3];
+          unique_seeds = 1;
+          if ((px[1] != px[0]) || (py[1] != py[0])) unique_seeds++;
+          if (((px[2] != px[0]) || (py[2] != py[0])) && ((px[2] != px[1]) || (py[2] != py[1])))
+            unique_seeds++;
+          distinct[unique_seeds-1]++;
+          search(f, 1, 8 * a, 8 * b, 8, px, py, 3, 2, 0, 0, 0, 0, found, bx, by, keep);
           if (!found) begin
             int from;
             from = (b > 0) ? key - 1 : (a > 0) ? key - 256 : -1;
@@ -322,17 +361,18 @@ module tb_motion_est;
       end
       for (int k = 0; k < tile_rows; k++) begin
         for (int j = 0; j < tile_cols; j++) begin
-          int key, parent, px, py, lx, ly;
+          int key, parent, lx, ly;
           bit in_window;
           key = f * 65536 + k * 256 + j;
           parent = f * 65536 + (k >> 1) * 256 + (j >> 1);
-          px = 4 * g2x[parent];
-          py = 4 * g2y[parent];
+          px = '{4 * g2x[parent], 0, 0};
+          py = '{4 * g2y[parent], 0, 0};
           lx = (j > 0) ? g1x[key-1] : 0;
           ly = (j > 0) ? g1y[key-1] : 0;
-          in_window = (j > 0) && (lx - px <= 2) && (px - lx <= 2) && (ly - py <= 2) && (py - ly <= 2)
-                      && (lx <= Limit) && (lx >= -Limit) && (ly <= Limit) && (ly >= -Limit);
-          search(f, 0, 16 * k, 16 * j, 16, px, py, 2, 1, in_window, lx, ly, found, bx, by, keep);
+          in_window = (j > 0) && (lx - px[0] <= 2) && (px[0] - lx <= 2) && (ly - py[0] <= 2)
+                      && (py[0] - ly <= 2) && (lx <= Limit) && (lx >= -Limit) && (ly <= Limit)
+                      && (ly >= -Limit);
+          search(f, 0, 16 * k, 16 * j, 16, px, py, 1, 2, 1, in_window, lx, ly, found, bx, by, keep);
           if (keep) begin
             kept += ((bx != lx) || (by != ly)) ? 1 : 0;
             bx = lx;
@@ -457,7 +497,9 @@ module tb_motion_est;
       c.shift_x[f] = 0;
       c.shift_y[f] = 0;
       c.right_shift_x[f] = 0;
+      c.lower_extra_y[f] = 0;
     end
+    c.all_seed_counts = 0;
     c.saturate_frame = -1;
     c.vec_ready_pct = 30;
     c.req_ready_pct = 70;
@@ -542,6 +584,12 @@ module tb_motion_est;
     $display("%s: %0d tiles, %0d reads, done at cycle %0d", cfg.name, received, requests, cycle);
     $display("  G1 vectors: %0d moved, %0d kept against a better candidate, %0d fallbacks", moved,
              kept, fallbacks);
+    $display("  G2 blocks with one, two and three distinct seeds: %0d %0d %0d", distinct[0],
+             distinct[1], distinct[2]);
+    if (cfg.all_seed_counts && ((distinct[1] == 0) || (distinct[2] == 0))) begin
+      $display("ERROR: %s does not reach two and three distinct G2 seeds", cfg.name);
+      errors++;
+    end
   endtask
 
   initial begin
@@ -595,6 +643,18 @@ module tb_motion_est;
     c.vec_ready_pct = 100;
     c.req_ready_pct = 100;
     c.dat_valid_pct = 100;
+    run_job(c);
+
+    c = base_cfg("seed_neighbours", 600, 560, 3, 1);
+    c.shift_x[0] = 12;
+    c.right_shift_x[0] = -36;
+    c.shift_y[0] = 6;
+    c.lower_extra_y[0] = 30;
+    c.shift_x[2] = -20;
+    c.right_shift_x[2] = 20;
+    c.shift_y[2] = -10;
+    c.lower_extra_y[2] = -24;
+    c.all_seed_counts = 1;
     run_job(c);
 
     c = base_cfg("flushed", 320, 200, 3, 1);
