@@ -25,10 +25,12 @@ module tcn_me_sched
   localparam int unsigned G3_COLS = 32;
   localparam int unsigned G3_ROWS_KEPT = 4;
   localparam int unsigned G2_COLS = 128;
+  localparam int unsigned G2_ROWS_KEPT = 2;
   localparam int unsigned SEEDS = 3;
   localparam int unsigned G3ColW = $clog2(G3_COLS);
   localparam int unsigned G3SlotW = $clog2(G3_ROWS_KEPT);
   localparam int unsigned G2ColW = $clog2(G2_COLS);
+  localparam int unsigned G2SlotW = $clog2(G2_ROWS_KEPT);
   localparam int unsigned GridW = TILE_ROW_W + 1;
 
   typedef enum logic [3:0] {
@@ -53,8 +55,9 @@ module tcn_me_sched
     ItemG3First = 3'd0,
     ItemG3Right = 3'd1,
     ItemG3Below = 3'd2,
-    ItemG2      = 3'd3,
-    ItemG1      = 3'd4
+    ItemG2First = 3'd3,
+    ItemG2Ahead = 3'd4,
+    ItemG1      = 3'd5
   } item_e;
 
   typedef struct packed {
@@ -92,12 +95,17 @@ module tcn_me_sched
   logic [FRAME_W-1:0] alt;
   logic last_tile;
 
-  // g3 grid
+  // g3 and g2 grids
   logic [GridW-1:0] g3_rows;
   logic [GridW-1:0] g3_cols;
   logic [GridW-1:0] tile_a3;
   logic [GridW-1:0] tile_b3;
   logic g3_corner;
+  logic [GridW-1:0] g2_rows;
+  logic [GridW-1:0] g2_cols;
+  logic [GridW-1:0] g2_half;
+  logic [GridW-1:0] ahead_a;
+  logic [GridW-1:0] ahead_b;
 
   // level geometry
   logic [31:0] level_offset;
@@ -134,7 +142,7 @@ module tcn_me_sched
   logic g3_write;
   logic g2_write;
   logic [FRAME_W+G3SlotW+G3ColW-1:0] g3_raddr;
-  logic [FRAME_W+G2ColW-1:0] g2_raddr;
+  logic [FRAME_W+G2SlotW+G2ColW-1:0] g2_raddr;
   tcn_vec_t g3_rdata;
   tcn_vec_t g2_rdata;
   tcn_vec_t final_vec_q;
@@ -198,12 +206,23 @@ module tcn_me_sched
   assign tile_b3 = GridW'(tile_col_q >> 3);
   assign g3_corner = (tile_row_q[2:0] == '0) && (tile_col_q[2:0] == '0);
 
+  assign g2_rows = (GridW'(job_q.layout.tile_rows) + 1'b1) >> 1;
+  assign g2_cols = (GridW'(job_q.layout.tile_cols) + 1'b1) >> 1;
+  assign g2_half = (g2_cols + 1'b1) >> 1;
+  assign ahead_a = GridW'(tile_row_q >> 1) + 1'b1;
+  assign ahead_b = tile_row_q[0] ? g2_half + GridW'(tile_col_q >> 2) : GridW'(tile_col_q >> 2);
+
   // g3 runs a block row ahead, and along the first row a block ahead, so that the blocks
-  // below and to the right are known before a g2 block takes them as seeds.
+  // below and to the right are known before a g2 block takes them as seeds. g2 runs a block
+  // row ahead too, one block every four tiles: the first half of the row during the even tile
+  // row and the rest during the odd one, which keeps the three-seed worst case under the
+  // merge's rate. only the first g2 row is searched with its own tiles.
   assign items_needed[ItemG3First] = g3_corner && (tile_row_q == '0) && (tile_col_q == '0);
   assign items_needed[ItemG3Right] = g3_corner && (tile_row_q == '0) && (tile_b3 + 1'b1 < g3_cols);
   assign items_needed[ItemG3Below] = g3_corner && (tile_a3 + 1'b1 < g3_rows);
-  assign items_needed[ItemG2] = !tile_row_q[0] && !tile_col_q[0];
+  assign items_needed[ItemG2First] = (tile_row_q == '0) && !tile_col_q[0];
+  assign items_needed[ItemG2Ahead] = (tile_col_q[1:0] == '0) && (ahead_a < g2_rows)
+                                     && (ahead_b < (tile_row_q[0] ? g2_cols : g2_half));
   assign items_needed[ItemG1] = 1'b1;
 
   always_comb begin
@@ -287,7 +306,11 @@ module tcn_me_sched
         end
         StItem: begin
           state_q <= StRefBase;
-          level_q <= (item_q == ItemG1) ? LEVEL_G1 : (item_q == ItemG2) ? LEVEL_G2 : LEVEL_G3;
+          unique case (item_q)
+            ItemG1: level_q <= LEVEL_G1;
+            ItemG2First, ItemG2Ahead: level_q <= LEVEL_G2;
+            default: level_q <= LEVEL_G3;
+          endcase
         end
         StRefBase: state_q <= StRefLoad;
         StRefLoad: begin
@@ -404,9 +427,13 @@ module tcn_me_sched
           block_a_q <= TILE_ROW_W'(tile_a3 + 1'b1);
           block_b_q <= TILE_COL_W'(tile_b3);
         end
-        ItemG2: begin
-          block_a_q <= tile_row_q >> 1;
+        ItemG2First: begin
+          block_a_q <= '0;
           block_b_q <= tile_col_q >> 1;
+        end
+        ItemG2Ahead: begin
+          block_a_q <= TILE_ROW_W'(ahead_a);
+          block_b_q <= TILE_COL_W'(ahead_b);
         end
         default: begin
           block_a_q <= tile_row_q;
@@ -483,10 +510,10 @@ module tcn_me_sched
     end
   end
 
-  // vector buffers; g3 keeps four block rows of every frame, g2 one block row
+  // vector buffers; g3 keeps four block rows of every frame, g2 two
   always_comb begin
     g3_raddr = {alt, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q)};
-    g2_raddr = {alt, G2ColW'(block_b_q >> 1)};
+    g2_raddr = {alt, block_a_q[1], G2ColW'(block_b_q >> 1)};
     unique case (level_q)
       LEVEL_G3: begin
         if (block_b_q != '0) begin
@@ -501,7 +528,11 @@ module tcn_me_sched
           2'd2: g3_raddr = {alt, G3SlotW'(side_row.index), G3ColW'(seed_b3)};
           default: g3_raddr = {alt, seed_a3[G3SlotW-1:0], G3ColW'(seed_b3)};
         endcase
-        g2_raddr = {alt, (block_b_q != '0) ? G2ColW'(block_b_q - 1'b1) : G2ColW'(0)};
+        if (block_b_q != '0) begin
+          g2_raddr = {alt, block_a_q[0], G2ColW'(block_b_q - 1'b1)};
+        end else begin
+          g2_raddr = {alt, !block_a_q[0], G2ColW'(0)};
+        end
       end
       default: ;
     endcase
@@ -524,12 +555,12 @@ module tcn_me_sched
   );
 
   tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * G2_COLS),
+      .DEPTH(MAX_FRAMES * G2_ROWS_KEPT * G2_COLS),
       .WIDTH($bits(tcn_vec_t))
   ) u_g2_vectors (
       .clk_i  (clk_i),
       .we_i   (g2_write),
-      .waddr_i({search_alt_q, G2ColW'(block_b_q)}),
+      .waddr_i({search_alt_q, block_a_q[0], G2ColW'(block_b_q)}),
       .wdata_i(final_vec_q),
       .re_i   ((state_q == StPredRead) && (read_index_q == '0)),
       .raddr_i(g2_raddr),
