@@ -59,22 +59,6 @@ Targets missed or not measured
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top/throughput_aligned``
-     - On this 1024 x 768 scene the estimator locks G3 on an alias of the
-       periodic test texture, and 220 of 2,139 compared tiles get a vector
-       other than the scene's motion. The design matches the reference
-       model bit for bit, so the search rule itself is at fault. The merge
-       rate, the byte count and the float bound of the case pass.
-
 Weaknesses
 ----------
 
@@ -85,9 +69,13 @@ Weaknesses
    * - Weakness
      - Detail
    * - Coarse search
-     - When the G3 vector is off by more than half a G3 pixel, the +/-2
-       search at G2 cannot reach the true motion. Periodic texture can make
-       G3 lock on an alias (see the failing test above).
+     - A G2 block searches +/-2 around the vectors of its own G3 block and of
+       the nearest G3 blocks across its column and row. When all of them lock
+       on an alias of periodic texture, or when the G3 level is a single
+       block so that the other two seeds are (0, 0), the true motion is out
+       of reach. Over the aligned cases with scene seeds 1 to 6
+       the reference model gets 56 of 20,784 compared tiles wrong, for example
+       on a 320 x 256 frame moving 124 pixels, where G3 is one block.
    * - Flat tiles
      - The left tile's vector is kept only while it lies in the window
        around the new prediction, and the prediction changes every two

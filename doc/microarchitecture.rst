@@ -160,16 +160,78 @@ FIFO has room for every read in flight, so the filter pipeline never stalls.
 A rectangle's scan takes ``width * height / 2`` cycles, which averages to the
 merge's 512 cycles per tile along a tile row.
 
-Estimator ports
----------------
+Estimator
+---------
 
-``tcn_motion_est`` sends the fetcher one vector set per tile on
-``me_tf_vec`` (reference entry zero) when ``ALIGN`` is set, two tiles ahead
-at most, and reads the pyramid through the fetcher on ``me_tf_rd_req`` with
-data returned on ``tf_me_rd_dat`` in request order. It searches from window
-buffers loaded once per block, loads the next alternate's window into a
-second bank while the current search runs, and reuses the last two beats of
-each G1 window row for the next tile. Without ``ALIGN`` it issues nothing.
+``tcn_motion_est`` sends the fetcher one vector set per tile on ``me_tf_vec``
+(reference entry zero) when ``ALIGN`` is set, two tiles ahead at most, and
+reads the pyramid through the fetcher on ``me_tf_rd_req`` with data returned
+on ``tf_me_rd_dat`` in request order. Without ``ALIGN`` it issues nothing.
+
+Searches are attached to tiles, which are visited in raster order, and every
+tile ends with its own G1 search. The G3 and G2 searches run a block row ahead
+of the tiles that use them, so a G2 block finds the G3 vectors below it and to
+its right already stored when it reads its seeds, and a tile finds its G2
+vector. A search is done only where its block exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Tile ``(k, j)``
+     - Searches ahead of its G1 search, in order
+   * - ``k = 0`` and ``j = 0``
+     - G3 block ``(0, 0)``
+   * - ``k = 0`` and ``j mod 8 = 0``
+     - G3 block ``(0, j / 8 + 1)``
+   * - ``k mod 8 = 0`` and ``j mod 8 = 0``
+     - G3 block ``(k / 8 + 1, j / 8)``
+   * - ``k = 0`` and ``j`` even
+     - G2 block ``(0, j / 2)``
+   * - ``k`` even and ``j mod 4 = 0``
+     - G2 block ``(k / 2 + 1, j / 4)``, for the first ``h`` blocks of the row
+   * - ``k`` odd and ``j mod 4 = 0``
+     - G2 block ``((k + 1) / 2, h + j / 4)``
+
+``h`` is half the number of G2 blocks in a row, rounded up. One G2 block every
+four tiles keeps the estimator within the merge's rate even when every G2
+block has three distinct seeds. The first G2 row is searched with the tiles of
+the first tile row, which therefore run slower.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Store
+     - Contents
+   * - G3 vectors
+     - four G3 block rows of every frame, block row ``a`` in slot ``a mod 4``,
+       in a 1,024 x 16 RAM
+   * - G2 vectors
+     - two G2 block rows of every frame, block row ``a`` in slot ``a mod 2``,
+       in a 2,048 x 16 RAM
+   * - left and row-first G1 vectors
+     - registers per frame, for the fallback and the hysteresis
+
+For each alternate a G2 block reads its three seeds in three cycles, drops a
+seed equal to an earlier one and runs one search segment per remaining seed.
+Every segment loads its own alternate window. The next segment's window, or
+the next alternate's, loads into the other bank of the window buffer while the
+current segment runs. The best candidate carries from one segment to the next,
+and the block's vector is stored after the last.
+
+The SAD array has 16 lanes and takes one 16-pixel row of a G1 candidate or two
+8-pixel rows of a G2 or G3 candidate per cycle. The reference block is held in
+two 8-lane halves. A G1 row spans both, and a G2 or G3 row pair shares one
+address with the even row in the low half. The alternate window is split into
+even and odd rows, so any two adjacent rows are read in the same cycle. The
+last two beats of each G1 window row are kept for the next tile's window.
+
+At G2 and G3 a candidate's cost leaves the SAD tree every four cycles. The
+candidate compare takes three (partial products, full products, comparison),
+so every candidate is compared with the best left by all earlier ones. The G1
+hysteresis compare first forms ``SAD_B + MARGIN * n_B`` in two cycles of its
+own and then uses the same compare.
 
 Clock gating
 ------------
