@@ -16,6 +16,8 @@ package tcn_me_pkg;
   localparam logic signed [COORD_W-1:0] G1_LIMIT = 16'sd64;
   localparam int unsigned ROW_BEATS_MAX = 4;
   localparam int unsigned BEAT_PX = BEAT_BYTES / 2;
+  localparam int unsigned GRID_W = TILE_ROW_W + 1;
+  localparam int unsigned SEEDS = 3;
 
   typedef enum logic [1:0] {
     LEVEL_G3 = 2'd0,

@@ -22,16 +22,6 @@ module tcn_me_sched
     output logic                            busy_o
 );
 
-  localparam int unsigned G3_COLS = 32;
-  localparam int unsigned G3_ROWS_KEPT = 4;
-  localparam int unsigned G2_COLS = 128;
-  localparam int unsigned G2_ROWS_KEPT = 2;
-  localparam int unsigned SEEDS = 3;
-  localparam int unsigned G3ColW = $clog2(G3_COLS);
-  localparam int unsigned G3SlotW = $clog2(G3_ROWS_KEPT);
-  localparam int unsigned G2ColW = $clog2(G2_COLS);
-  localparam int unsigned G2SlotW = $clog2(G2_ROWS_KEPT);
-  localparam int unsigned GridW = TILE_ROW_W + 1;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -75,11 +65,6 @@ module tcn_me_sched
     logic signed [COORD_W-1:0] y;
   } point_t;
 
-  typedef struct packed {
-    logic present;
-    logic [G3ColW-1:0] index;
-  } side_t;
-
   state_e state_q;
   job_t job_q;
   item_e item_q;
@@ -96,16 +81,16 @@ module tcn_me_sched
   logic last_tile;
 
   // g3 and g2 grids
-  logic [GridW-1:0] g3_rows;
-  logic [GridW-1:0] g3_cols;
-  logic [GridW-1:0] tile_a3;
-  logic [GridW-1:0] tile_b3;
+  logic [GRID_W-1:0] g3_rows;
+  logic [GRID_W-1:0] g3_cols;
+  logic [GRID_W-1:0] tile_a3;
+  logic [GRID_W-1:0] tile_b3;
   logic g3_corner;
-  logic [GridW-1:0] g2_rows;
-  logic [GridW-1:0] g2_cols;
-  logic [GridW-1:0] g2_half;
-  logic [GridW-1:0] ahead_a;
-  logic [GridW-1:0] ahead_b;
+  logic [GRID_W-1:0] g2_rows;
+  logic [GRID_W-1:0] g2_cols;
+  logic [GRID_W-1:0] g2_half;
+  logic [GRID_W-1:0] ahead_a;
+  logic [GRID_W-1:0] ahead_b;
 
   // level geometry
   logic [31:0] level_offset;
@@ -116,37 +101,22 @@ module tcn_me_sched
   logic wide;
   logic [COORD_W-1:0] block_row;
   logic [COORD_W-1:0] block_col;
-  logic first_block;
   logic [4:0] rows_in_q;
   logic [4:0] cols_in_q;
   logic [N_W-1:0] pixels_q;
   logic [34:0] frame_offset_q;
 
-  // seeds of a g2 block
-  logic [GridW-1:0] seed_a3;
-  logic [GridW-1:0] seed_b3;
-  side_t side_col;
-  side_t side_row;
-  logic [SEEDS-1:0] seed_present;
-  tcn_vec_t [SEEDS-1:0] seed_q;
+  // seeds and vectors
+  logic [1:0] read_index_q;
+  tcn_vec_t [SEEDS-1:0] seed;
   logic [SEEDS:0] seed_skip;
   logic [1:0] seed_index_q;
   logic [1:0] seeds_last;
   logic later_seed;
   logic segment_q;
-
-  // vector buffers
-  logic [1:0] read_index_q;
-  logic [1:0] read_slot_q;
-  logic read_valid_q;
-  logic g3_write;
-  logic g2_write;
-  logic [FRAME_W+G3SlotW+G3ColW-1:0] g3_raddr;
-  logic [FRAME_W+G2SlotW+G2ColW-1:0] g2_raddr;
-  tcn_vec_t g3_rdata;
-  tcn_vec_t g2_rdata;
   tcn_vec_t final_vec_q;
-  tcn_vec_t fallback_q;
+  tcn_vec_t fallback;
+  tcn_vec_t g1_fallback;
   tcn_vec_t [MAX_FRAMES-1:0] left_q;
   tcn_vec_t [MAX_FRAMES-1:0] row_first_q;
   tcn_vec_t [MAX_FRAMES-1:0] vec_set_q;
@@ -179,38 +149,22 @@ module tcn_me_sched
     return (room > 8) ? 5'd8 : 5'(room);
   endfunction
 
-  // the g3 block beside another, on the side of the g2 block's half when that is in the grid
-  function automatic side_t neighbour(logic [GridW-1:0] index, logic far_half,
-                                      logic [GridW-1:0] count);
-    logic lower;
-    logic upper;
-    lower = (index != '0);
-    upper = (index + 1'b1 < count);
-    if (far_half ? upper : lower) begin
-      return '{present: 1'b1, index: G3ColW'(far_half ? index + 1'b1 : index - 1'b1)};
-    end
-    if (far_half ? lower : upper) begin
-      return '{present: 1'b1, index: G3ColW'(far_half ? index - 1'b1 : index + 1'b1)};
-    end
-    return '{present: 1'b0, index: '0};
-  endfunction
-
   assign alt = alt_q[FRAME_W-1:0];
   assign last_tile = (32'(tile_row_q) == 32'(job_q.layout.tile_rows) - 1)
                      && (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1);
 
   // searches of this tile
-  assign g3_rows = (GridW'(job_q.layout.tile_rows) + GridW'(7)) >> 3;
-  assign g3_cols = (GridW'(job_q.layout.tile_cols) + GridW'(7)) >> 3;
-  assign tile_a3 = GridW'(tile_row_q >> 3);
-  assign tile_b3 = GridW'(tile_col_q >> 3);
+  assign g3_rows = (GRID_W'(job_q.layout.tile_rows) + GRID_W'(7)) >> 3;
+  assign g3_cols = (GRID_W'(job_q.layout.tile_cols) + GRID_W'(7)) >> 3;
+  assign tile_a3 = GRID_W'(tile_row_q >> 3);
+  assign tile_b3 = GRID_W'(tile_col_q >> 3);
   assign g3_corner = (tile_row_q[2:0] == '0) && (tile_col_q[2:0] == '0);
 
-  assign g2_rows = (GridW'(job_q.layout.tile_rows) + 1'b1) >> 1;
-  assign g2_cols = (GridW'(job_q.layout.tile_cols) + 1'b1) >> 1;
+  assign g2_rows = (GRID_W'(job_q.layout.tile_rows) + 1'b1) >> 1;
+  assign g2_cols = (GRID_W'(job_q.layout.tile_cols) + 1'b1) >> 1;
   assign g2_half = (g2_cols + 1'b1) >> 1;
-  assign ahead_a = GridW'(tile_row_q >> 1) + 1'b1;
-  assign ahead_b = tile_row_q[0] ? g2_half + GridW'(tile_col_q >> 2) : GridW'(tile_col_q >> 2);
+  assign ahead_a = GRID_W'(tile_row_q >> 1) + 1'b1;
+  assign ahead_b = tile_row_q[0] ? g2_half + GRID_W'(tile_col_q >> 2) : GRID_W'(tile_col_q >> 2);
 
   // g3 runs a block row ahead, and along the first row a block ahead, so that the blocks
   // below and to the right are known before a g2 block takes them as seeds. g2 runs a block
@@ -267,9 +221,8 @@ module tcn_me_sched
     endcase
   end
 
-  assign block_row   = wide ? COORD_W'({block_a_q, 4'd0}) : COORD_W'({block_a_q, 3'd0});
-  assign block_col   = wide ? COORD_W'({block_b_q, 4'd0}) : COORD_W'({block_b_q, 3'd0});
-  assign first_block = (block_a_q == '0) && (block_b_q == '0);
+  assign block_row = wide ? COORD_W'({block_a_q, 4'd0}) : COORD_W'({block_a_q, 3'd0});
+  assign block_col = wide ? COORD_W'({block_b_q, 4'd0}) : COORD_W'({block_b_q, 3'd0});
 
   // tile and item sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -487,136 +440,53 @@ module tcn_me_sched
     end
   end
 
-  // seeds, from the g3 block holding the g2 block and its nearest neighbours
-  assign seed_a3      = GridW'(block_a_q >> 2);
-  assign seed_b3      = GridW'(block_b_q >> 2);
-  assign side_col     = neighbour(seed_b3, block_b_q[1], g3_cols);
-  assign side_row     = neighbour(seed_a3, block_a_q[1], g3_rows);
-  assign seed_present = {side_row.present, side_col.present, 1'b1};
-  assign seeds_last   = (level_q == LEVEL_G2) ? 2'd2 : 2'd0;
+  // seeds, fallback and stored vectors
+  always_comb begin
+    if (tile_col_q != '0) begin
+      g1_fallback = left_q[alt];
+    end else if (tile_row_q != '0) begin
+      g1_fallback = row_first_q[alt];
+    end else begin
+      g1_fallback = '0;
+    end
+  end
 
-  // a seed equal to an earlier one is not searched again
-  assign seed_skip[0] = 1'b0;
-  assign seed_skip[1] = (seed_q[1] == seed_q[0]);
-  assign seed_skip[2] = (seed_q[2] == seed_q[0]) || (seed_q[2] == seed_q[1]);
-  assign seed_skip[3] = 1'b1;
+  tcn_me_vectors u_vectors (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .level_i      (level_q),
+      .block_a_i    (block_a_q),
+      .block_b_i    (block_b_q),
+      .g3_rows_i    (g3_rows),
+      .g3_cols_i    (g3_cols),
+      .frame_i      (alt),
+      .read_i       (state_q == StPredRead),
+      .read_index_i (read_index_q),
+      .g1_fallback_i(g1_fallback),
+      .write_i      (store_q),
+      .write_frame_i(search_alt_q),
+      .write_vec_i  (final_vec_q),
+      .seed_o       (seed),
+      .seed_skip_o  (seed_skip),
+      .fallback_o   (fallback)
+  );
+
+  assign seeds_last = (level_q == LEVEL_G2) ? 2'd2 : 2'd0;
 
   always_comb begin
     later_seed = 1'b0;
-    for (int seed = 1; seed < SEEDS; seed++) begin
-      if ((2'(seed) > seed_index_q) && (2'(seed) <= seeds_last) && !seed_skip[seed]) begin
+    for (int index = 1; index < SEEDS; index++) begin
+      if ((2'(index) > seed_index_q) && (2'(index) <= seeds_last) && !seed_skip[index]) begin
         later_seed = 1'b1;
       end
     end
   end
 
-  // vector buffers; g3 keeps four block rows of every frame, g2 two
-  always_comb begin
-    g3_raddr = {alt, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q)};
-    g2_raddr = {alt, block_a_q[1], G2ColW'(block_b_q >> 1)};
-    unique case (level_q)
-      LEVEL_G3: begin
-        if (block_b_q != '0) begin
-          g3_raddr = {alt, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q - 1'b1)};
-        end else begin
-          g3_raddr = {alt, G3SlotW'(block_a_q - 1'b1), G3ColW'(0)};
-        end
-      end
-      LEVEL_G2: begin
-        unique case (read_index_q)
-          2'd1: g3_raddr = {alt, seed_a3[G3SlotW-1:0], side_col.index};
-          2'd2: g3_raddr = {alt, G3SlotW'(side_row.index), G3ColW'(seed_b3)};
-          default: g3_raddr = {alt, seed_a3[G3SlotW-1:0], G3ColW'(seed_b3)};
-        endcase
-        if (block_b_q != '0) begin
-          g2_raddr = {alt, block_a_q[0], G2ColW'(block_b_q - 1'b1)};
-        end else begin
-          g2_raddr = {alt, !block_a_q[0], G2ColW'(0)};
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  assign g3_write = store_q && (level_q == LEVEL_G3);
-  assign g2_write = store_q && (level_q == LEVEL_G2);
-
-  tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * G3_ROWS_KEPT * G3_COLS),
-      .WIDTH($bits(tcn_vec_t))
-  ) u_g3_vectors (
-      .clk_i  (clk_i),
-      .we_i   (g3_write),
-      .waddr_i({search_alt_q, block_a_q[G3SlotW-1:0], G3ColW'(block_b_q)}),
-      .wdata_i(final_vec_q),
-      .re_i   (state_q == StPredRead),
-      .raddr_i(g3_raddr),
-      .rdata_o(g3_rdata)
-  );
-
-  tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * G2_ROWS_KEPT * G2_COLS),
-      .WIDTH($bits(tcn_vec_t))
-  ) u_g2_vectors (
-      .clk_i  (clk_i),
-      .we_i   (g2_write),
-      .waddr_i({search_alt_q, block_a_q[0], G2ColW'(block_b_q)}),
-      .wdata_i(final_vec_q),
-      .re_i   ((state_q == StPredRead) && (read_index_q == '0)),
-      .raddr_i(g2_raddr),
-      .rdata_o(g2_rdata)
-  );
-
-  // seeds and fallback
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      read_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= (state_q == StPredRead);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == StPredRead) begin
-      read_slot_q <= read_index_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
-      unique case (level_q)
-        LEVEL_G3: begin
-          seed_q[0]  <= '0;
-          fallback_q <= first_block ? '0 : g3_rdata;
-        end
-        LEVEL_G2: begin
-          seed_q[read_slot_q] <= seed_present[read_slot_q] ? g3_rdata : '0;
-          if (read_slot_q == '0) begin
-            fallback_q <= first_block ? '0 : g2_rdata;
-          end
-        end
-        default: begin
-          seed_q[0] <= g2_rdata;
-          if (tile_col_q != '0) begin
-            fallback_q <= left_q[alt];
-          end else if (tile_row_q != '0) begin
-            fallback_q <= row_first_q[alt];
-          end else begin
-            fallback_q <= '0;
-          end
-        end
-      endcase
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if ((state_q == StSeedSelect) && (seed_index_q <= seeds_last)) begin
-      pred_q <= '{
-          x: widen(seed_q[seed_index_q].dx) <<< 2,
-          y: widen(seed_q[seed_index_q].dy) <<< 2
-      };
+      pred_q <= '{x: widen(seed[seed_index_q].dx) <<< 2, y: widen(seed[seed_index_q].dy) <<< 2};
     end
   end
 
@@ -686,7 +556,7 @@ module tcn_me_sched
   always_ff @(posedge clk_i) begin
     if (handoff) begin
       search_alt_q      <= alt;
-      search_fallback_q <= fallback_q;
+      search_fallback_q <= fallback;
     end
   end
 
