@@ -111,6 +111,8 @@ module tcn_me_search_checker (
     input logic compare_done_i,
     input logic search_valid_i,
     input logic search_ready_i,
+    input logic search_first_i,
+    input logic search_last_i,
     input logic write_i,
     input logic write_ref_i,
     input logic write_bank_i,
@@ -125,6 +127,23 @@ module tcn_me_search_checker (
   result_not_with_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       compare_done_i |-> !sad_valid_i);
+
+  // the segments of one block run from a first to a last, with nothing between
+  logic block_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_open_q <= 1'b0;
+    end else if (flush_i) begin
+      block_open_q <= 1'b0;
+    end else if (search_valid_i && search_ready_i) begin
+      block_open_q <= !search_last_i;
+    end
+  end
+
+  segment_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      search_valid_i && search_ready_i |-> search_first_i == !block_open_q);
 
   search_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -170,6 +189,8 @@ bind tcn_me_search tcn_me_search_checker u_checker (
     .compare_done_i   (compare_done),
     .search_valid_i   (search_valid_i),
     .search_ready_i   (search_ready_o),
+    .search_first_i   (search_i.first),
+    .search_last_i    (search_i.last),
     .write_i          (write_i),
     .write_ref_i      (write_ref_i),
     .write_bank_i     (write_bank_i),
