@@ -215,10 +215,16 @@ the first tile row, which therefore run slower.
 
 For each alternate a G2 block reads its three seeds in three cycles, drops a
 seed equal to an earlier one and runs one search segment per remaining seed.
-Every segment loads its own alternate window. The next segment's window, or
-the next alternate's, loads into the other bank of the window buffer while the
-current segment runs. The best candidate carries from one segment to the next,
-and the block's vector is stored after the last.
+Every segment loads its own alternate window. The best candidate carries from
+one segment to the next, and the block's vector is stored after the last.
+
+Searches run one at a time, and the window buffers have two banks, so the next
+window loads while a search runs. This holds across blocks too, so the next
+block's reference and first alternate windows load during the last search of
+the block before. The next block's vector reads wait while a search of the
+same frame is in flight, because that search may store a vector they read. A
+tile's vector set is pushed when its last G1 vector is stored, and the next
+tile's first G1 search waits for that push.
 
 The SAD array has 16 lanes and takes one 16-pixel row of a G1 candidate or two
 8-pixel rows of a G2 or G3 candidate per cycle. The reference block is held in

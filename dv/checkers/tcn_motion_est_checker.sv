@@ -116,7 +116,8 @@ module tcn_me_search_checker (
     input logic write_i,
     input logic write_ref_i,
     input logic write_bank_i,
-    input logic search_bank_i
+    input logic search_bank_i,
+    input logic search_ref_bank_i
 );
 
   // a candidate is decided before the next one arrives
@@ -150,9 +151,9 @@ module tcn_me_search_checker (
       search_valid_i && !search_ready_i |=> search_valid_i);
 
   // window loads overlap a search only in the other bank
-  ref_not_during_search :
+  ref_other_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      write_i && write_ref_i |-> search_ready_i);
+      write_i && write_ref_i && !search_ready_i |-> write_bank_i != search_ref_bank_i);
 
   alt_other_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -194,7 +195,8 @@ bind tcn_me_search tcn_me_search_checker u_checker (
     .write_i          (write_i),
     .write_ref_i      (write_ref_i),
     .write_bank_i     (write_bank_i),
-    .search_bank_i    (search_q.bank)
+    .search_bank_i    (search_q.bank),
+    .search_ref_bank_i(search_q.ref_bank)
 );
 
 module tcn_me_reader_checker (

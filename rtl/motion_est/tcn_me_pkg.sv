@@ -50,6 +50,7 @@ package tcn_me_pkg;
     logic first;
     logic last;
     logic bank;
+    logic ref_bank;
     logic wide;
     logic limit;
     logic [2:0] radius;

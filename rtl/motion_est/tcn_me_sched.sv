@@ -37,7 +37,7 @@ module tcn_me_sched
     StAltLoad,
     StAltWait,
     StSearch,
-    StPush
+    StFinish
   } state_e;
 
   // searches of one tile, in this order
@@ -78,6 +78,7 @@ module tcn_me_sched
   logic [TILE_COL_W-1:0] block_b_q;
   logic [FRAME_W:0] alt_q;
   logic [FRAME_W-1:0] alt;
+  logic alt_last;
   logic last_tile;
 
   // g3 and g2 grids
@@ -127,9 +128,16 @@ module tcn_me_sched
   logic search_last_q;
   logic store_q;
   logic bank_q;
+  logic ref_bank_q;
   logic handoff;
+  logic hazard;
   logic [FRAME_W-1:0] search_alt_q;
+  tcn_me_level_e search_level_q;
+  logic [TILE_ROW_W-1:0] search_block_a_q;
+  logic [TILE_COL_W-1:0] search_block_b_q;
+  logic search_push_q;
   tcn_vec_t search_fallback_q;
+  logic push_pending_q;
   point_t left;
   point_t left_step;
   logic left_exists;
@@ -150,6 +158,9 @@ module tcn_me_sched
   endfunction
 
   assign alt = alt_q[FRAME_W-1:0];
+  assign alt_last = (alt_q + 1'b1 == (FRAME_W + 1)'(job_q.frames))
+                    || ((alt_q + 1'b1 == (FRAME_W + 1)'(job_q.ref_index))
+                        && (alt_q + (FRAME_W + 1)'(2) == (FRAME_W + 1)'(job_q.frames)));
   assign last_tile = (32'(tile_row_q) == 32'(job_q.layout.tile_rows) - 1)
                      && (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1);
 
@@ -279,17 +290,23 @@ module tcn_me_sched
         end
         StAltSelect: begin
           if (alt_q == (FRAME_W + 1)'(job_q.frames)) begin
-            if (search_busy_q) begin
-              state_q <= StAltSelect;
-            end else if (item_q == ItemG1) begin
-              state_q <= StPush;
-            end else begin
+            if (item_q != ItemG1) begin
               state_q <= StItem;
               item_q  <= item_after;
+            end else if (last_tile) begin
+              state_q <= StFinish;
+            end else begin
+              state_q <= StTile;
+              if (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1) begin
+                tile_col_q <= '0;
+                tile_row_q <= tile_row_q + 1'b1;
+              end else begin
+                tile_col_q <= tile_col_q + 1'b1;
+              end
             end
           end else if (alt == job_q.ref_index) begin
             alt_q <= alt_q + 1'b1;
-          end else begin
+          end else if (!hazard) begin
             state_q      <= StPredRead;
             read_index_q <= '0;
           end
@@ -330,19 +347,9 @@ module tcn_me_sched
             seed_index_q <= seed_index_q + 1'b1;
           end
         end
-        StPush: begin
-          if (vec_ready_i) begin
-            if (last_tile) begin
-              state_q <= StIdle;
-            end else begin
-              state_q <= StTile;
-              if (32'(tile_col_q) == 32'(job_q.layout.tile_cols) - 1) begin
-                tile_col_q <= '0;
-                tile_row_q <= tile_row_q + 1'b1;
-              end else begin
-                tile_col_q <= tile_col_q + 1'b1;
-              end
-            end
+        StFinish: begin
+          if (!search_busy_q && !push_pending_q) begin
+            state_q <= StIdle;
           end
         end
         default:   state_q <= StIdle;
@@ -422,7 +429,7 @@ module tcn_me_sched
     load_o.level_width  = level_width;
     load_o.level_height = level_height;
     load_o.to_ref       = (state_q == StRefLoad);
-    load_o.bank         = bank_q;
+    load_o.bank         = (state_q == StRefLoad) ? ref_bank_q : bank_q;
     load_o.frame        = alt;
     load_o.wide         = wide;
     load_o.keep         = (state_q == StAltLoad) && (level_q == LEVEL_G1);
@@ -452,24 +459,27 @@ module tcn_me_sched
   end
 
   tcn_me_vectors u_vectors (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .level_i      (level_q),
-      .block_a_i    (block_a_q),
-      .block_b_i    (block_b_q),
-      .g3_rows_i    (g3_rows),
-      .g3_cols_i    (g3_cols),
-      .frame_i      (alt),
-      .read_i       (state_q == StPredRead),
-      .read_index_i (read_index_q),
-      .g1_fallback_i(g1_fallback),
-      .write_i      (store_q),
-      .write_frame_i(search_alt_q),
-      .write_vec_i  (final_vec_q),
-      .seed_o       (seed),
-      .seed_skip_o  (seed_skip),
-      .fallback_o   (fallback)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .level_i        (level_q),
+      .block_a_i      (block_a_q),
+      .block_b_i      (block_b_q),
+      .g3_rows_i      (g3_rows),
+      .g3_cols_i      (g3_cols),
+      .frame_i        (alt),
+      .read_i         (state_q == StPredRead),
+      .read_index_i   (read_index_q),
+      .g1_fallback_i  (g1_fallback),
+      .write_i        (store_q),
+      .write_level_i  (search_level_q),
+      .write_block_a_i(search_block_a_q),
+      .write_block_b_i(search_block_b_q),
+      .write_frame_i  (search_alt_q),
+      .write_vec_i    (final_vec_q),
+      .seed_o         (seed),
+      .seed_skip_o    (seed_skip),
+      .fallback_o     (fallback)
   );
 
   assign seeds_last = (level_q == LEVEL_G2) ? 2'd2 : 2'd0;
@@ -500,14 +510,18 @@ module tcn_me_sched
                           && (left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
                           && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
 
-  // the next window loads into the other bank while this search runs, but a
-  // search waits until the one before it has finished.
-  assign search_valid_o = (state_q == StSearch) && !search_busy_q;
+  // the next item's windows load into the other banks while the last search of an item runs,
+  // but its vector reads wait for a search of the same frame, whose vector they may need. a
+  // g1 search also waits until the tile before has pushed its vector set.
+  assign hazard = search_busy_q && (search_alt_q == alt);
+  assign search_valid_o = (state_q == StSearch) && !search_busy_q
+                          && !((level_q == LEVEL_G1) && push_pending_q);
   assign handoff = search_valid_o && search_ready_i;
   assign search_o = '{
           first: !segment_q,
           last: !later_seed,
           bank: bank_q,
+          ref_bank: ref_bank_q,
           wide: wide,
           limit: (level_q == LEVEL_G1),
           radius: radius,
@@ -530,13 +544,18 @@ module tcn_me_sched
       segment_q     <= 1'b0;
       store_q       <= 1'b0;
       bank_q        <= 1'b0;
+      ref_bank_q    <= 1'b0;
     end else if (flush_i) begin
       search_busy_q <= 1'b0;
       search_last_q <= 1'b0;
       segment_q     <= 1'b0;
       store_q       <= 1'b0;
       bank_q        <= 1'b0;
+      ref_bank_q    <= 1'b0;
     end else begin
+      if (state_q == StItem) begin
+        ref_bank_q <= !ref_bank_q;
+      end
       store_q <= search_busy_q && result_valid_i && search_last_q;
       if (state_q == StPredRead) begin
         segment_q <= 1'b0;
@@ -556,6 +575,10 @@ module tcn_me_sched
   always_ff @(posedge clk_i) begin
     if (handoff) begin
       search_alt_q      <= alt;
+      search_level_q    <= level_q;
+      search_block_a_q  <= block_a_q;
+      search_block_b_q  <= block_b_q;
+      search_push_q     <= (level_q == LEVEL_G1) && alt_last;
       search_fallback_q <= fallback;
     end
   end
@@ -563,7 +586,7 @@ module tcn_me_sched
   // final vector
   always_ff @(posedge clk_i) begin
     if (search_busy_q && result_valid_i && search_last_q) begin
-      if ((level_q == LEVEL_G1) && result_i.left_kept) begin
+      if ((search_level_q == LEVEL_G1) && result_i.left_kept) begin
         final_vec_q <= left_q[search_alt_q];
       end else if (result_i.best_valid) begin
         final_vec_q.dx <= VEC_W'(result_i.best_x);
@@ -575,25 +598,34 @@ module tcn_me_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (store_q && (level_q == LEVEL_G1)) begin
+    if (store_q && (search_level_q == LEVEL_G1)) begin
       left_q[search_alt_q] <= final_vec_q;
-      if (tile_col_q == '0) begin
+      if (search_block_b_q == '0) begin
         row_first_q[search_alt_q] <= final_vec_q;
       end
     end
   end
 
+  // vector set of a tile, pushed once its last frame is stored
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vec_set_q <= '0;
-    end else if (flush_i || (state_q == StTile)) begin
-      vec_set_q <= '0;
-    end else if (store_q && (level_q == LEVEL_G1)) begin
+      vec_set_q      <= '0;
+      push_pending_q <= 1'b0;
+    end else if (flush_i) begin
+      vec_set_q      <= '0;
+      push_pending_q <= 1'b0;
+    end else if (push_pending_q) begin
+      if (vec_ready_i) begin
+        vec_set_q      <= '0;
+        push_pending_q <= 1'b0;
+      end
+    end else if (store_q && (search_level_q == LEVEL_G1)) begin
       vec_set_q[search_alt_q] <= final_vec_q;
+      push_pending_q          <= search_push_q;
     end
   end
 
-  assign vec_valid_o = (state_q == StPush);
+  assign vec_valid_o = push_pending_q;
   assign vec_o       = vec_set_q;
   assign busy_o      = (state_q != StIdle);
 

@@ -74,6 +74,7 @@ module tcn_me_search
   logic ref_write;
   logic alt_write;
   logic [HalfW-1:0] ref_waddr;
+  logic [HalfW:0] ref_raddr;
   logic [1:0] read_valid_q;
   tag_t tag_s1;
   logic swap_s1;
@@ -196,33 +197,35 @@ module tcn_me_search
   assign alt_row = low_row + ROW_W'(step_y) + ROW_W'(search_q.radius);
   assign alt_even_row = alt_row[ROW_W-1:1] + HalfW'(alt_row[0]);
 
-  // reference rows; a G2 or G3 row pair shares an address, the even row in the low lanes
+  // reference rows in two banks, so the next block can load during this search. a G2 or G3
+  // row pair shares an address, the even row in the low lanes.
   assign ref_write = write_i && write_ref_i;
   assign ref_waddr = write_wide_i ? HalfW'(write_row_i) : HalfW'(write_row_i[ROW_W-1:1]);
+  assign ref_raddr = {search_q.ref_bank, step_q};
 
   tcn_sram_1r1w #(
-      .DEPTH(LANES),
+      .DEPTH(2 * LANES),
       .WIDTH(HALF_LANES * GRAY_W)
   ) u_ref_low (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || !write_row_i[0])),
-      .waddr_i(ref_waddr),
+      .waddr_i({write_bank_i, ref_waddr}),
       .wdata_i(write_data_i[HALF_LANES-1:0]),
       .re_i   (issue),
-      .raddr_i(step_q),
+      .raddr_i(ref_raddr),
       .rdata_o(ref_low_rdata)
   );
 
   tcn_sram_1r1w #(
-      .DEPTH(LANES),
+      .DEPTH(2 * LANES),
       .WIDTH(HALF_LANES * GRAY_W)
   ) u_ref_high (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || write_row_i[0])),
-      .waddr_i(ref_waddr),
+      .waddr_i({write_bank_i, ref_waddr}),
       .wdata_i(write_wide_i ? write_data_i[LANES-1:HALF_LANES] : write_data_i[HALF_LANES-1:0]),
       .re_i   (issue),
-      .raddr_i(step_q),
+      .raddr_i(ref_raddr),
       .rdata_o(ref_high_rdata)
   );
 

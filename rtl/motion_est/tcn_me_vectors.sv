@@ -15,6 +15,12 @@ module tcn_me_vectors
     input  logic          [           1:0] read_index_i,
     input  tcn_vec_t                       g1_fallback_i,
     input  logic                           write_i,
+    input  tcn_me_level_e                  write_level_i,
+    // the low bits of a block's index select its slot and column
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [TILE_ROW_W-1:0] write_block_a_i,
+    input  logic          [TILE_COL_W-1:0] write_block_b_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [   FRAME_W-1:0] write_frame_i,
     input  tcn_vec_t                       write_vec_i,
     output tcn_vec_t      [     SEEDS-1:0] seed_o,
@@ -113,8 +119,8 @@ module tcn_me_vectors
       .WIDTH($bits(tcn_vec_t))
   ) u_g3_vectors (
       .clk_i  (clk_i),
-      .we_i   (write_i && (level_i == LEVEL_G3)),
-      .waddr_i({write_frame_i, block_a_i[G3SlotW-1:0], G3ColW'(block_b_i)}),
+      .we_i   (write_i && (write_level_i == LEVEL_G3)),
+      .waddr_i({write_frame_i, write_block_a_i[G3SlotW-1:0], G3ColW'(write_block_b_i)}),
       .wdata_i(write_vec_i),
       .re_i   (read_i),
       .raddr_i(g3_raddr),
@@ -126,8 +132,8 @@ module tcn_me_vectors
       .WIDTH($bits(tcn_vec_t))
   ) u_g2_vectors (
       .clk_i  (clk_i),
-      .we_i   (write_i && (level_i == LEVEL_G2)),
-      .waddr_i({write_frame_i, block_a_i[0], G2ColW'(block_b_i)}),
+      .we_i   (write_i && (write_level_i == LEVEL_G2)),
+      .waddr_i({write_frame_i, write_block_a_i[0], G2ColW'(write_block_b_i)}),
       .wdata_i(write_vec_i),
       .re_i   (read_i && (read_index_i == '0)),
       .raddr_i(g2_raddr),
