@@ -59,6 +59,27 @@ Targets missed or not measured
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top/align_three_seeds``
+     - Every 256 x 256 block of this 512 x 512 scene moves on its own, by up
+       to 64 pixels, so every G2 block searches three distinct seeds. 18 of
+       512 compared tiles, all next to an edge between blocks that move
+       differently, get a vector other than the scene's motion. In most of
+       them the G3 vector is right, but at the true motion the G2 block's
+       window in the alternate frame takes in part of a neighbouring block,
+       so a candidate around a neighbour's seed wins and the G1 search
+       starts more than two pixels from the truth. The design matches the
+       reference model bit for bit. The merge rate (2.32 pixels per cycle)
+       and the byte count (1.111 of ideal) pass.
+
 Weaknesses
 ----------
 
