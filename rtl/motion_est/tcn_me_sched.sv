@@ -81,7 +81,7 @@ module tcn_me_sched
   logic alt_last;
   logic last_tile;
 
-  // g3 and g2 grids
+  // G3 and G2 grids
   logic [GRID_W-1:0] g3_rows;
   logic [GRID_W-1:0] g3_cols;
   logic [GRID_W-1:0] tile_a3;
@@ -177,11 +177,9 @@ module tcn_me_sched
   assign ahead_a = GRID_W'(tile_row_q >> 1) + 1'b1;
   assign ahead_b = tile_row_q[0] ? g2_half + GRID_W'(tile_col_q >> 2) : GRID_W'(tile_col_q >> 2);
 
-  // g3 runs a block row ahead, and along the first row a block ahead, so that the blocks
-  // below and to the right are known before a g2 block takes them as seeds. g2 runs a block
-  // row ahead too, one block every four tiles: the first half of the row during the even tile
-  // row and the rest during the odd one, which keeps the three-seed worst case under the
-  // merge's rate. only the first g2 row is searched with its own tiles.
+  // G3 runs a block row ahead, and a block ahead along the first row, so that a G2 block finds
+  // the seeds below and to its right. G2 also runs a block row ahead, one block every four
+  // tiles over two tile rows, which keeps blocks with three seeds under the merge's rate.
   assign items_needed[ItemG3First] = g3_corner && (tile_row_q == '0) && (tile_col_q == '0);
   assign items_needed[ItemG3Right] = g3_corner && (tile_row_q == '0) && (tile_b3 + 1'b1 < g3_cols);
   assign items_needed[ItemG3Below] = g3_corner && (tile_a3 + 1'b1 < g3_rows);
@@ -510,9 +508,9 @@ module tcn_me_sched
                           && (left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
                           && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
 
-  // the next item's windows load into the other banks while the last search of an item runs,
-  // but its vector reads wait for a search of the same frame, whose vector they may need. a
-  // g1 search also waits until the tile before has pushed its vector set.
+  // the next item's windows load while the last search of an item runs, but its vector reads
+  // wait for a search of the same frame, which may store the vector they need. a G1 search also
+  // waits until the tile before has pushed its vector set.
   assign hazard = search_busy_q && (search_alt_q == alt);
   assign search_valid_o = (state_q == StSearch) && !search_busy_q
                           && !((level_q == LEVEL_G1) && push_pending_q);

@@ -55,7 +55,7 @@ module tcn_me_vectors
   tcn_vec_t g3_rdata;
   tcn_vec_t g2_rdata;
 
-  // the g3 block beside another, on the side of the g2 block's half when that is in the grid
+  // the G3 block beside another, on the side of the G2 block's half when that is in the grid
   function automatic side_t neighbour(logic [GRID_W-1:0] index, logic far_half,
                                       logic [GRID_W-1:0] count);
     logic lower;
@@ -73,7 +73,7 @@ module tcn_me_vectors
 
   assign first_block    = (block_a_i == '0) && (block_b_i == '0);
 
-  // seeds, from the g3 block holding the g2 block and its nearest neighbours
+  // seeds, from the G3 block holding the G2 block and its nearest neighbours
   assign seed_a3        = GRID_W'(block_a_i >> 2);
   assign seed_b3        = GRID_W'(block_b_i >> 2);
   assign side_col       = neighbour(seed_b3, block_b_i[1], g3_cols_i);
@@ -86,7 +86,7 @@ module tcn_me_vectors
   assign seed_skip_o[2] = (seed_o[2] == seed_o[0]) || (seed_o[2] == seed_o[1]);
   assign seed_skip_o[3] = 1'b1;
 
-  // g3 keeps four block rows of every frame, g2 two
+  // G3 keeps four block rows of every frame, G2 two
   always_comb begin
     g3_raddr = {frame_i, block_a_i[G3SlotW-1:0], G3ColW'(block_b_i)};
     g2_raddr = {frame_i, block_a_i[1], G2ColW'(block_b_i >> 1)};

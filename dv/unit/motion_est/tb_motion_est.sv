@@ -209,8 +209,8 @@ module tb_motion_est;
     return memory.exists(addr) ? int'(memory[addr]) : 0;
   endfunction
 
-  // reference model of one block search, around one or more predictions visited as one
-  // sequence; a prediction equal to an earlier one is not visited again
+  // reference model of one block search around one or more predictions, visited as one
+  // sequence in which a repeated prediction is left out
   function automatic void search(input int f, input int l, input int r0, input int c0,
                                  input int size, input int px[3], input int py[3],
                                  input int predictions, input int radius, input bit limit,
@@ -283,8 +283,7 @@ module tb_motion_est;
     end
   endfunction
 
-  // the g3 block across one side of a g2 block: the named one, else the one on the other side,
-  // else none (-1)
+  // G3 block across one side of a G2 block, or the one on the other side, or -1 for none
   function automatic int across(int named, int home, int count);
     if ((named >= 0) && (named < count)) return named;
     if ((2 * home - named >= 0) && (2 * home - named < count)) return 2 * home - named;
