@@ -58,6 +58,15 @@ Targets missed or not measured
        4,096-bit memory limit, which ``syn/config.mk`` raises to 8,192 bits.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
+   * - AXI bytes at most 1.12 of ideal
+     - Met by every case of the suite, but missed by a 1024 x 512 scene
+       whose 256 x 256 blocks each move on their own by up to 64 pixels, so
+       that every G2 block has three distinct seeds. It moved 1.136 of the
+       ideal bytes with four frames and 1.173 with eight. In the eight-frame
+       run the estimator read 4.33 MB of the 22.5 MB, about 0.86 MB of it,
+       by count of window rows, for the second and third G2 seeds. The scene
+       is not a case of the suite because it takes about four minutes to
+       simulate.
 
 Failing tests
 -------------
