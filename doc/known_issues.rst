@@ -80,14 +80,15 @@ Failing tests
    * - ``top/align_three_seeds``
      - Every 256 x 256 block of this 512 x 512 scene moves on its own, by up
        to 64 pixels, so every G2 block searches three distinct seeds. 18 of
-       512 compared tiles, all next to an edge between blocks that move
-       differently, get a vector other than the scene's motion. In most of
-       them the G3 vector is right, but at the true motion the G2 block's
-       window in the alternate frame takes in part of a neighbouring block,
-       so a candidate around a neighbour's seed wins and the G1 search
-       starts more than two pixels from the truth. The design matches the
-       reference model bit for bit. The merge rate (2.32 pixels per cycle)
-       and the byte count (1.111 of ideal) pass.
+       512 compared tiles, 16 of them within two tiles of an edge between
+       blocks that move differently, get a vector other than the scene's
+       motion. In six of the seven examined, the G3 vector is right but the
+       G2 vector is not, so the G1 search starts more than two pixels from
+       the truth. At the true motion the G2 block's window takes in part of
+       a neighbouring block that moves differently, and a candidate around
+       a neighbour's seed can win. The design matches the reference model
+       bit for bit. The merge rate (2.32 pixels per cycle) and the byte
+       count (1.111 of ideal) pass.
 
 Weaknesses
 ----------
@@ -103,8 +104,8 @@ Weaknesses
        the nearest G3 blocks across its column and row. When all of them lock
        on an alias of periodic texture, or when the G3 level is a single
        block so that the other two seeds are (0, 0), the true motion is out
-       of reach. Over the aligned cases with scene seeds 1 to 6
-       the reference model gets 56 of 20,784 compared tiles wrong, for example
+       of reach. Over the aligned cases with scene seeds 1 to 6 the
+       reference model gets 56 of 20,784 compared tiles wrong, for example
        on a 320 x 256 frame moving 124 pixels, where G3 is one block.
    * - Flat tiles
      - The left tile's vector is kept only while it lies in the window
