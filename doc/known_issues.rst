@@ -54,6 +54,15 @@ Targets missed or not measured
        not been rerun since.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
+   * - AXI bytes at most 1.12 of ideal
+     - Met by every case of the suite, but missed by a 1024 x 512 scene
+       whose 256 x 256 blocks each move on their own by up to 64 pixels, so
+       that every G2 block has three distinct seeds. It moved 1.136 of the
+       ideal bytes with four frames and 1.173 with eight. In the eight-frame
+       run the estimator read 4.33 MB of the 22.5 MB, about 0.86 MB of it,
+       by count of window rows, for the second and third G2 seeds. The scene
+       is not a case of the suite because it takes about four minutes to
+       simulate.
 
 Failing tests
 -------------
@@ -64,12 +73,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top/throughput_aligned``
-     - On this 1024 x 768 scene the estimator locks G3 on an alias of the
-       periodic test texture, and 220 of 2,139 compared tiles get a vector
-       other than the scene's motion. The design matches the reference
-       model bit for bit, so the search rule itself is at fault. The merge
-       rate, the byte count and the float bound of the case pass.
+   * - ``top/align_three_seeds``
+     - Every 256 x 256 block of this 512 x 512 scene moves on its own, by up
+       to 64 pixels, so every G2 block searches three distinct seeds. 18 of
+       512 compared tiles, 16 of them within two tiles of an edge between
+       blocks that move differently, get a vector other than the scene's
+       motion. In six of the seven examined, the G3 vector is right but the
+       G2 vector is not, so the G1 search starts more than two pixels from
+       the truth. At the true motion the G2 block's window takes in part of
+       a neighbouring block that moves differently, and a candidate around
+       a neighbour's seed can win. The design matches the reference model
+       bit for bit. The merge rate (2.32 pixels per cycle) and the byte
+       count (1.111 of ideal) pass.
 
 Weaknesses
 ----------
@@ -81,9 +96,13 @@ Weaknesses
    * - Weakness
      - Detail
    * - Coarse search
-     - When the G3 vector is off by more than half a G3 pixel, the +/-2
-       search at G2 cannot reach the true motion. Periodic texture can make
-       G3 lock on an alias (see the failing test above).
+     - A G2 block searches +/-2 around the vectors of its own G3 block and of
+       the nearest G3 blocks across its column and row. When all of them lock
+       on an alias of periodic texture, or when the G3 level is a single
+       block so that the other two seeds are (0, 0), the true motion is out
+       of reach. Over the aligned cases with scene seeds 1 to 6 the
+       reference model gets 56 of 20,784 compared tiles wrong, for example
+       on a 320 x 256 frame moving 124 pixels, where G3 is one block.
    * - Flat tiles
      - The left tile's vector is kept only while it lies in the window
        around the new prediction, and the prediction changes every two
@@ -93,6 +112,12 @@ Weaknesses
    * - Fetch row store size
      - The fetcher's row store is 295 kbit of 1R1W RAM, about twice the
        planned size, and maps to many small register-file macros on ASAP7.
+   * - Estimator stores
+     - The G3 and G2 vector stores (1,024 and 2,048 words of 16 bits) and the
+       even and odd alternate-row buffers (32 words of 320 bits each) map to
+       34 register-file macros of 128 x 64, most of each unused. Packing
+       several vectors in a word needs a write mask, which the RAM wrapper
+       does not offer.
    * - Estimator read port
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.

@@ -106,37 +106,54 @@ module tcn_me_search_checker (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    input logic compare_valid_i,
-    input logic compare_busy_i,
+    input logic compare_pending_i,
     input logic sad_valid_i,
     input logic compare_done_i,
     input logic search_valid_i,
     input logic search_ready_i,
+    input logic search_first_i,
+    input logic search_last_i,
     input logic write_i,
     input logic write_ref_i,
     input logic write_bank_i,
-    input logic search_bank_i
+    input logic search_bank_i,
+    input logic search_ref_bank_i
 );
 
   // a candidate is decided before the next one arrives
   compare_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      sad_valid_i |-> !compare_busy_i || compare_valid_i && $past(
-      !compare_busy_i
-  ));
+      sad_valid_i |-> !compare_pending_i);
 
   result_not_with_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       compare_done_i |-> !sad_valid_i);
+
+  // the segments of one block run from a first to a last, with nothing between
+  logic block_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_open_q <= 1'b0;
+    end else if (flush_i) begin
+      block_open_q <= 1'b0;
+    end else if (search_valid_i && search_ready_i) begin
+      block_open_q <= !search_last_i;
+    end
+  end
+
+  segment_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      search_valid_i && search_ready_i |-> search_first_i == !block_open_q);
 
   search_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       search_valid_i && !search_ready_i |=> search_valid_i);
 
   // window loads overlap a search only in the other bank
-  ref_not_during_search :
+  ref_other_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      write_i && write_ref_i |-> search_ready_i);
+      write_i && write_ref_i && !search_ready_i |-> write_bank_i != search_ref_bank_i);
 
   alt_other_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -165,19 +182,21 @@ bind tcn_motion_est tcn_motion_est_checker u_checker (
 );
 
 bind tcn_me_search tcn_me_search_checker u_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .flush_i        (flush_i),
-    .compare_valid_i(compare_valid),
-    .compare_busy_i (compare_busy),
-    .sad_valid_i    (sad_valid),
-    .compare_done_i (compare_done),
-    .search_valid_i (search_valid_i),
-    .search_ready_i (search_ready_o),
-    .write_i        (write_i),
-    .write_ref_i    (write_ref_i),
-    .write_bank_i   (write_bank_i),
-    .search_bank_i  (search_q.bank)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .flush_i          (flush_i),
+    .compare_pending_i(|u_compare.valid_q),
+    .sad_valid_i      (sad_valid),
+    .compare_done_i   (compare_done),
+    .search_valid_i   (search_valid_i),
+    .search_ready_i   (search_ready_o),
+    .search_first_i   (search_i.first),
+    .search_last_i    (search_i.last),
+    .write_i          (write_i),
+    .write_ref_i      (write_ref_i),
+    .write_bank_i     (write_bank_i),
+    .search_bank_i    (search_q.bank),
+    .search_ref_bank_i(search_q.ref_bank)
 );
 
 module tcn_me_reader_checker (
