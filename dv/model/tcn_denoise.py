@@ -2,16 +2,20 @@ import numpy as np
 
 OUT_MAX = (1 << 20) - 1
 DIFF_MAX = 65535
-OFFSETS = (-2, 0, 2)
-HALO = 2
+OFFSETS = (-4, -2, 0, 2, 4)
+HALO = 4
+TAPS = len(OFFSETS) ** 2
 STRENGTH_ENTRIES = 16
 STRENGTH_SHIFT = 7
-RECIP9 = np.array([0, 16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152, 1864135],
-                  dtype=np.int64)
+MEAN_SHIFT = 24
+
+# round(2^24 / k), entry 0 unused
+RECIP25 = np.array([0] + [((1 << (MEAN_SHIFT + 1)) // k + 1) // 2 for k in range(1, TAPS + 1)],
+                   dtype=np.int64)
 
 
 def mirror_index(n, halo=HALO):
-    # -2 reads 2 and n + 1 reads n - 3, which keeps the colour
+    # -4 reads 4 and n + 3 reads n - 5, which keeps the color
     index = np.arange(-halo, n + halo)
     index = np.where(index < 0, -index, index)
     return np.where(index >= n, 2 * (n - 1) - index, index)
@@ -27,6 +31,16 @@ def centre_variance(values, noise_a, noise_b):
     return np.maximum(1, ((a * level) >> 8) + b)
 
 
+def include_threshold(limit):
+    # largest t with 16 t^2 < limit, -1 where limit is 0
+    limit = np.asarray(limit, dtype=np.int64)
+    below = np.maximum(limit - 1, 0) >> 4
+    t = np.floor(np.sqrt(below.astype(np.float64))).astype(np.int64)
+    t = np.where(t * t > below, t - 1, t)
+    t = np.where((t + 1) * (t + 1) <= below, t + 1, t)
+    return np.where(limit > 0, t, -1)
+
+
 def strength_of(wsum, table):
     table = np.asarray(table, dtype=np.int64)
     return table[np.minimum(STRENGTH_ENTRIES - 1, wsum >> STRENGTH_SHIFT)]
@@ -37,7 +51,7 @@ def denoise(values, wsum, h, strength, noise_a, noise_b):
     wsum = np.asarray(wsum, dtype=np.int64)
     rows, cols = values.shape
     pad = values[np.ix_(mirror_index(rows), mirror_index(cols))]
-    limit = int(h) * centre_variance(values, noise_a, noise_b)
+    threshold = include_threshold(int(h) * centre_variance(values, noise_a, noise_b))
 
     total = np.zeros_like(values)
     count = np.zeros_like(values)
@@ -45,11 +59,11 @@ def denoise(values, wsum, h, strength, noise_a, noise_b):
         for dx in OFFSETS:
             tap = pad[HALO + dy:HALO + dy + rows, HALO + dx:HALO + dx + cols]
             d = np.minimum(DIFF_MAX, np.abs(tap - values) >> 4)
-            keep = (16 * d * d < limit) | (dy == 0 and dx == 0)
+            keep = (d <= threshold) | (dy == 0 and dx == 0)
             total += np.where(keep, tap, 0)
             count += keep
 
-    mean = (total * RECIP9[count] + (1 << 23)) >> 24
+    mean = (total * RECIP25[count] + (1 << (MEAN_SHIFT - 1))) >> MEAN_SHIFT
     step = (strength_of(wsum, strength) * (mean - values) + 128) >> 8
     return np.clip(values + step, 0, OUT_MAX)
 

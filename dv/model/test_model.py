@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
+import math
 import sys
 import time
 import traceback
+from collections import Counter
 from fractions import Fraction
 from pathlib import Path
 
@@ -522,7 +524,21 @@ def test_large_job_speed():
 
 # denoiser
 
-def scalar_denoise(values, wsum, h, strength, noise_a, noise_b):
+def search_threshold(limit):
+    # largest t with 16 t^2 < limit, searched down from a bound above it
+    if limit == 0:
+        return -1
+    t = math.isqrt(limit // 16) + 1
+    while 16 * t * t >= limit:
+        t -= 1
+    return t
+
+
+def scalar_threshold(h, var):
+    return -1 if h == 0 else search_threshold(h * var)
+
+
+def scalar_denoise(values, wsum, h, strength, noise_a, noise_b, counts=None):
     rows, cols = len(values), len(values[0])
 
     def at(y, x):
@@ -536,63 +552,133 @@ def scalar_denoise(values, wsum, h, strength, noise_a, noise_b):
             u = int(values[y][x])
             c = 2 * (y % 2) + x % 2
             var = max(1, ((noise_a[c] * min(65535, u >> 4)) >> 8) + noise_b[c])
+            t = scalar_threshold(h, var)
             count = total = 0
-            for dy in (-2, 0, 2):
-                for dx in (-2, 0, 2):
+            for dy in (-4, -2, 0, 2, 4):
+                for dx in (-4, -2, 0, 2, 4):
                     v = at(y + dy, x + dx)
                     d = min(65535, abs(v - u) >> 4)
-                    if (dy, dx) == (0, 0) or 16 * d * d < h * var:
+                    if (dy, dx) == (0, 0) or d <= t:
                         count += 1
                         total += v
-            recip = int(Fraction(1 << 24, count) + Fraction(1, 2))
+            if counts is not None:
+                counts[count] += 1
+            recip = round(Fraction(1 << 24, count))
             mean = (total * recip + (1 << 23)) >> 24
             s = strength[min(15, int(wsum[y][x]) >> 7)]
             out[y][x] = min(max(u + ((s * (mean - u) + 128) >> 8), 0), (1 << 20) - 1)
     return out
 
 
-def test_denoise_against_scalar_loop():
-    rng = np.random.default_rng(31)
-    rows, cols = 38, 42
+def test_denoise_threshold_rule():
+    # d <= t must include exactly the neighbors with 16 d^2 < H var
+    rng = np.random.default_rng(33)
+    largest = 255 * (((65535 * 65535) >> 8) + 65535)
+    limits = [0, 1, 15, 16, 17, 31, 32, 33, largest, (1 << 32) - 1]
+    for t in list(range(0, 300)) + rng.integers(300, 16384, 300).tolist() + [16383]:
+        limits += [16 * t * t - 1, 16 * t * t, 16 * t * t + 1]
+    limits = [v for v in limits if 0 <= v < 1 << 32]
+    limits += rng.integers(0, 1 << 32, 4000).tolist()
+    limit = np.array(limits, dtype=np.int64)
+    t = tcn_denoise.include_threshold(limit)
+    assert t.tolist() == [search_threshold(v) for v in limits]
+    assert largest < 1 << 32 and t.max() < 16384
+
+    near = np.clip(t[:, None] + np.arange(-2, 3)[None, :], 0, 65535)
+    far = rng.integers(0, 65536, (len(limits), 40))
+    for d in (near, far, np.array([[0, 1, 2, 65534, 65535]])):
+        assert ((d <= t[:, None]) == (16 * d * d < limit[:, None])).all()
+
+    for h in (0, 1, 16, 255):
+        for var in (1, 2, 15, 16, 17, 1000, 16842495):
+            t = scalar_threshold(h, var)
+            assert t == tcn_denoise.include_threshold(np.array([h * var]))[0]
+            assert all((16 * d * d < h * var) == (d <= t) for d in range(0, min(65536, t + 3)))
+
+
+def test_denoise_reciprocals():
+    for k in range(1, 26):
+        assert tcn_denoise.RECIP25[k] == round(Fraction(1 << 24, k))
+        error = Fraction(int(tcn_denoise.RECIP25[k]), 1 << 24) - Fraction(1, k)
+        assert abs(error) <= Fraction(1, 1 << 25)
+    # the mean of a full-scale window reaches 2^20, one above any u
+    full = (1 << 20) - 1
+    top = [(k * full * int(tcn_denoise.RECIP25[k]) + (1 << 23)) >> 24 for k in range(1, 26)]
+    assert max(top) == 1 << 20 and min(top) == (1 << 20) - 1
+
+
+def random_denoise_frame(rng, rows, cols):
     base = rng.uniform(0, 1 << 20, (rows // 8 + 1, cols // 8 + 1))
     smooth = np.kron(base, np.ones((8, 8)))[:rows, :cols]
     values = np.clip(smooth + rng.normal(0, 3000, (rows, cols)), 0, (1 << 20) - 1)
     values = values.astype(np.int64)
     values[0:6, 0:6] = (1 << 20) - 1
-    values[30:, 36:] = 0
-    values[12:20, 20:28] = rng.integers(0, 64, (8, 8))
-    wsum = rng.integers(0, 2049, (rows, cols))
-    strength = sorted(rng.integers(0, 256, 16).tolist(), reverse=True)
-    strength[0] = 255
-    noise_a = [0, 300, 5000, 65535]
-    noise_b = [4000, 0, 65535, 900]
-    for h in (0, 16, 77, 255):
-        got = tcn_denoise.denoise(values, wsum, h, strength, noise_a, noise_b)
-        want = scalar_denoise(values.tolist(), wsum.tolist(), h, strength, noise_a, noise_b)
-        assert got.tolist() == want, f"H {h}: {np.count_nonzero(got != np.array(want))} differ"
+    values[rows - 8:, cols - 6:] = 0
+    dark = values[rows // 3:rows // 3 + 8, cols // 2:cols // 2 + 8]
+    dark[:] = rng.integers(0, 64, dark.shape)
+    return values
+
+
+def test_denoise_against_scalar_loop():
+    rng = np.random.default_rng(31)
+    noise = [([0, 300, 5000, 65535], [4000, 0, 65535, 900]),
+             ([65535] * 4, [65535] * 4),
+             ([256, 0, 0, 256], [0, 1, 0, 1])]
+    compared = 0
+    counts = Counter()
+    for rows, cols in ((38, 42), (10, 12), (6, 8), (64, 66)):
+        values = random_denoise_frame(rng, rows, cols)
+        wsum = rng.integers(0, 2049, (rows, cols))
+        wsum[:, :cols // 4] = 0
+        wsum[0, :] = 2048
+        strength = sorted(rng.integers(0, 256, 16).tolist(), reverse=True)
+        strength[0] = 255
+        for noise_a, noise_b in noise:
+            for h in (0, 1, 16, 77, 255):
+                got = tcn_denoise.denoise(values, wsum, h, strength, noise_a, noise_b)
+                want = scalar_denoise(values.tolist(), wsum.tolist(), h, strength, noise_a, noise_b,
+                                      counts)
+                assert got.tolist() == want, \
+                    f"{rows}x{cols} H {h}: {np.count_nonzero(got != np.array(want))} differ"
+                if h == 0:
+                    assert (got == values).all()
+                compared += got.size
     assert (got != values).mean() > 0.5 and (got == (1 << 20) - 1).any() and (got == 0).any()
+    assert compared > 50000 and set(counts) == set(range(1, 26))
 
 
 def test_denoise_by_hand():
-    # the 24-bit reciprocals leave a flat field flat, also near full scale
-    flat = np.full((64, 64), 20000)
+    # 25 R25[25] is 2^24 + 9, which lifts a flat field by one from 2^23 / 9 upward
     wsum = np.zeros((64, 64), dtype=np.int64)
     wsum[:, 32:] = 2048
     table = [255] + [0] * 14 + [128]
-    out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
-    assert (out == 20000).all()
-    flat[:] = (1 << 20) - 100
-    out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
-    assert (out == (1 << 20) - 100).all()
+    for level, lift in ((20000, 0), (932067, 0), (932068, 1), ((1 << 20) - 100, 1),
+                        ((1 << 20) - 1, 0)):
+        flat = np.full((64, 64), level)
+        out = tcn_denoise.denoise(flat, wsum, 16, table, [256] * 4, [0] * 4)
+        assert (out == level + lift).all(), level
 
     # centre 1600 with var 100 + 80: a tap 480 away is included once H * var exceeds 14400
     image = np.full((64, 64), 1600)
     image[30, 30] = 2080
     table = [255] * 16
-    for h, expected in ((80, 1600), (81, 1653)):
+    for h, expected in ((80, 1600), (81, 1619)):
         out = tcn_denoise.denoise(image, np.zeros((64, 64), np.int64), h, table,
                                   [256] * 4, [80] * 4)
-        assert out[28, 28] == expected, (h, out[28, 28])
+        for y, x in ((28, 28), (26, 26), (34, 34), (26, 34), (30, 26)):
+            assert out[y, x] == expected, (h, y, x, out[y, x])
+        assert out[29, 28] == 1600 and out[24, 24] == 1600 and out[36, 36] == 1600
+
+    # a line 3 pixels inside an edge is seen twice from the row or column 2 further out,
+    # once through its mirror image: 10 of 25 taps give a mean of 1792, 5 of 25 give 1696
+    image = np.full((64, 64), 1600)
+    image[3, :] = 2080
+    image[:, 60] = 2080
+    out = tcn_denoise.denoise(image, np.zeros((64, 64), np.int64), 81, table, [256] * 4, [80] * 4)
+    assert out[1, 10] == 1791 and out[5, 10] == 1696 and out[7, 10] == 1696
+    assert out[9, 10] == 1600 and out[2, 10] == 1600 and out[2, 11] == 1600
+    assert out[20, 62] == 1791 and out[20, 58] == 1696 and out[20, 56] == 1696
+    assert out[20, 54] == 1600 and out[20, 61] == 1600
 
 
 def test_denoise_rectangles_cover_frame():
@@ -610,21 +696,25 @@ def test_denoise_rectangles_cover_frame():
 
 def test_denoise_job_hooks():
     rng = np.random.default_rng(32)
-    desc = burst_descriptor(3, 66, 70, ref_index=2, denoise=1, h=40, stats=1)
-    desc.dn_strength = list(range(240, 0, -15))
-    desc.frame[2].noise_a = [100, 200, 300, 400]
-    desc.frame[2].noise_b = [9, 40, 3, 70]
-    raw = [np.clip(rng.normal(900, 40, (70, 66)), 0, 4095).astype(np.int64) for _ in range(3)]
-    raw[1][10:20, 10:20] = 4095
-    assert model.validate(desc) == model.PUSH_OK
-    result = model.run_job(desc, raw, model.MemoryImage())
-    total = result.merge.weights.sum(axis=0)
-    want = scalar_denoise(result.merge.output.tolist(), total.tolist(), 40, desc.dn_strength,
-                          desc.frame[2].noise_a, desc.frame[2].noise_b)
-    assert result.image.tolist() == want and (result.image != result.merge.output).any()
-    plain = desc.copy()
-    plain.denoise = 0
-    assert (model.run_job(plain, raw).records == result.records).all()
+    for bayer in range(4):
+        desc = burst_descriptor(3, 66, 70, ref_index=2, denoise=1, h=40 + 10 * bayer, stats=1,
+                                bayer=bayer)
+        desc.dn_strength = list(range(240, 0, -15))
+        desc.frame[2].noise_a = [100, 200, 300, 400]
+        desc.frame[2].noise_b = [9, 40, 3, 70]
+        view = scene.make_scene({"level": [200, 3000]}, 66, 70, bayer, rng)
+        raw = [scene.expose(view.truth, [64] * 4, rng, 1.0, 4.0) for _ in range(3)]
+        raw[1][10:20, 10:20] = 4095
+        assert model.validate(desc) == model.PUSH_OK
+        result = model.run_job(desc, raw, model.MemoryImage())
+        total = result.merge.weights.sum(axis=0)
+        want = scalar_denoise(result.merge.output.tolist(), total.tolist(), desc.h,
+                              desc.dn_strength, desc.frame[2].noise_a, desc.frame[2].noise_b)
+        assert result.image.tolist() == want, bayer
+        assert (result.image != result.merge.output).mean() > 0.3, bayer
+        plain = desc.copy()
+        plain.denoise = 0
+        assert (model.run_job(plain, raw).records == result.records).all()
 
 
 def main():
