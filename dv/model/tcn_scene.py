@@ -97,7 +97,20 @@ def make_scene(spec, width, height, bayer, rng):
         base = np.where(inside, float(value), base)
     for x0, y0, x1, y1, value in spec.get("rects", []):
         base[y0 + margin:y1 + margin, x0 + margin:x1 + margin] = float(value)
+    for axis, start, thickness, value in spec.get("lines", []):
+        base[axis_span(axis, start + margin, start + margin + thickness)] = float(value)
+    for axis, start, delta in spec.get("steps", []):
+        base[axis_span(axis, start + margin, None)] += float(delta)
     return Scene(base, bayer, margin)
+
+
+def axis_span(axis, start, stop):
+    # "x" picks columns, "y" rows
+    if axis == "x":
+        return np.s_[:, start:stop]
+    if axis == "y":
+        return np.s_[start:stop, :]
+    raise ValueError(f"unknown axis {axis}")
 
 
 def shifted(image, dx, dy, margin=0):
