@@ -833,6 +833,9 @@ center's channel, and ``H`` is ``DESC_DENOISE.H``. With ``>>`` a floor shift:
 The threshold ``t`` is found once per center, so each neighbor test is a
 compare. The rule ``d <= t`` includes exactly the neighbors with ``16 * d * d
 < H * var``. ``t`` is below 16,384, because ``H * var`` is below ``2^32``.
+``25 * R25[25]`` is ``2^24 + 9``, so ``M`` can reach ``2^20``, and with
+``H`` above 0 a flat window at 932,068 or more comes out one higher where
+``S`` is at least 128. The output clamp keeps the result within 20 bits.
 
 Software normally programs strengths that fall as the index rises, so pixels
 that merged with much weight are filtered less. ``W`` is the weight sum of

@@ -37,7 +37,12 @@ RTL.
      - The model's normalization against exact fractions, the three
        invariants, the vectorized merge, pyramid and denoiser against
        per-pixel loops, and the denoiser's output rectangles covering the
-       frame once.
+       frame once. The denoiser loop runs on frames down to 8 x 6 with ``H``
+       of 0 to 255, the largest noise values and zero weight sums, and
+       reaches every tap count from 1 to 25. The include threshold is
+       compared with ``16 * d * d < H * var`` at the squares and on random
+       values, and filtered jobs in all four Bayer phases are compared with
+       the loop.
    * - ``unit/motion_est``
      - Vectors against a behavioural estimator for jobs of 2 to 4 frames and
        odd sizes, global and local shifts, a shift beyond the G1 limit that
@@ -155,15 +160,27 @@ every byte written with the model's memory image.
        and taps are mirrored at every edge, with per-channel reference noise
        and falling strength tables read at every index that a weight sum
        reaches (0 and 2 to 15).
+   * - ``denoise_lines``
+     - Vertical and horizontal lines of high and low contrast 3 and 4 pixels
+       from the frame edges, from tile borders and from rectangle borders,
+       at 130 x 98 and 98 x 130, where at least 90% of pixels must change.
+   * - ``denoise_steps_phases``
+     - Step edges at the same distances in all four Bayer phases, at widths
+       of 100, 162, 94 and 226 and with last tile rows of 6, 2, 4 and 6
+       rows, for ``H`` of 24 to 160 and per-channel noise values.
+   * - ``denoise_widths``
+     - Four denoised jobs of widths 194, 64, 258 and 126 pushed back to
+       back, so that each merge overlaps the next ingest.
    * - ``denoise_video_curve``
      - Two- and three-frame video with the denoiser and the curve, on a
        random and an identity-like bank.
    * - ``denoise_h_zero``
-     - ``H`` of 0 at full strength. Only taps within 15 of the centre are
-       averaged, so no output moves by more than 18 from the merge.
+     - ``H`` of 0 at full strength keeps the centre alone, so the output
+       must equal the merge.
    * - ``denoise_strong``
      - ``H`` and strength of 255 on a flat burst, which must gain at least
-       6 dB of PSNR, and on a bright flat bracket near full scale.
+       6 dB of PSNR, and on a bright flat bracket near full scale, where
+       ``H * var`` comes close to ``2^32``.
    * - ``denoise_statistics``
      - A five-frame bracket with highlights, a rejected region and
        statistics under write backpressure, then a job without the denoiser
@@ -171,6 +188,16 @@ every byte written with the model's memory image.
    * - ``denoise_abort``
      - ``CTRL.ABORT`` while a denoised job writes its rectangles, then a
        denoised job of another size after the cause is cleared.
+   * - ``denoise_abort_rectangle``
+     - ``CTRL.ABORT`` at two points of two denoised jobs of different
+       widths, each with writes and W beats outstanding, then a third
+       denoised job that must complete cleanly.
+   * - ``throughput_denoise_curve``
+     - A four-frame 1024 x 768 job with the denoiser and the curve: merge
+       rate of at least 1.8 input pixels per cycle and AXI bytes.
+   * - ``throughput_denoise``
+     - A two-frame 1024 x 768 video job with the denoiser: merge rate of at
+       least 1.8 input pixels per cycle and AXI bytes.
 
    * - ``error_read_slverr``
      - SLVERR on a read with sixteen reads outstanding, pushes refused during
