@@ -1,11 +1,12 @@
 module tcn_denoise_checker
   import tcn_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic jc_all_flush_i,
-    input logic enable_q,
-    input logic job_start,
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               jc_all_flush_i,
+    input logic               enable_q,
+    input logic               job_start,
+    input logic [WIDTH_W-1:0] frame_width_q,
 
     input logic         mg_dn_px_valid_i,
     input logic         dn_mg_px_ready_o,
@@ -17,23 +18,24 @@ module tcn_denoise_checker
     input logic         ow_dn_px_ready_i,
     input tcn_px_beat_t dn_ow_px_o,
 
-    input logic       fill_active_q,
-    input logic [1:0] filled_q,
-    input logic       scan_active,
-    input logic       px_take,
-    input logic       body_end,
-    input logic       carry_rows,
-    input logic       carry_busy,
+    // last merge pixel of the streamed tile
+    input logic tile_end,
+
+    // row carry groups
+    input logic [7:0] row_read,
+    input logic [7:0] row_write,
+
+    // output buffering
     input logic       out_push,
-    input logic [5:0] out_count,
-    input logic [5:0] in_flight_q,
+    input logic [4:0] out_count,
+    input logic [4:0] in_flight_q,
 
     // every register the unit loads, so a bypassed job can be seen to leave them alone
     input logic [$bits(tcn_desc_t)-1:0] settings,
     input logic [                127:0] state
 );
 
-  localparam int unsigned OutDepth = 32;
+  localparam int unsigned OutDepth = 16;
   localparam int unsigned MaxRectWidth = 40;
   localparam int unsigned MaxRectHeight = 36;
 
@@ -59,21 +61,84 @@ module tcn_denoise_checker
                    && dn_ow_rect_o.x[2:0] == '0 && dn_ow_rect_o.width != '0
                    && dn_ow_rect_o.height != '0);
 
-  // two buffers between intake and scan
-  a_buffers :
-  assert property (32'(fill_active_q) + 32'(filled_q) + 32'(scan_active) <= 2);
+  // rectangles in raster order, each starting where the previous one ended
+  logic                rect_take;
+  logic [ WIDTH_W-1:0] next_x_q;
+  logic [HEIGHT_W-1:0] next_y_q;
+  logic [HEIGHT_W-1:0] row_end_q;
+
+  assign rect_take = enable_q && dn_ow_rect_valid_o && ow_dn_rect_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (job_start) begin
+      next_x_q  <= '0;
+      next_y_q  <= '0;
+      row_end_q <= '0;
+    end else if (rect_take) begin
+      if (WIDTH_W'(dn_ow_rect_o.x + WIDTH_W'(dn_ow_rect_o.width)) == frame_width_q) begin
+        next_x_q <= '0;
+        next_y_q <= HEIGHT_W'(dn_ow_rect_o.y + HEIGHT_W'(dn_ow_rect_o.height));
+      end else begin
+        next_x_q <= WIDTH_W'(dn_ow_rect_o.x + WIDTH_W'(dn_ow_rect_o.width));
+      end
+      row_end_q <= HEIGHT_W'(dn_ow_rect_o.y + HEIGHT_W'(dn_ow_rect_o.height));
+    end
+  end
+
+  a_rect_order :
+  assert property (rect_take |-> dn_ow_rect_o.x == next_x_q && dn_ow_rect_o.y == next_y_q);
+  a_rect_rows :
+  assert property (rect_take && dn_ow_rect_o.x != '0 |->
+                   HEIGHT_W'(dn_ow_rect_o.y + HEIGHT_W'(dn_ow_rect_o.height)) == row_end_q);
+
+  // beats per rectangle, with last on its final beat
+  int unsigned areas   [$];
+  int unsigned beats;
+  logic        px_take;
+
+  assign px_take = enable_q && dn_ow_px_valid_o && ow_dn_px_ready_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      areas.delete();
+      beats <= 0;
+    end else if (jc_all_flush_i || job_start) begin
+      areas.delete();
+      beats <= 0;
+    end else begin
+      if (rect_take) begin
+        areas.push_back(int'(dn_ow_rect_o.width) * int'(dn_ow_rect_o.height) / 2);
+      end
+      if (px_take) begin
+        if (areas.size() == 0) begin
+          $error("denoiser pixel before its rectangle");
+        end else if (dn_ow_px_o.last) begin
+          if (beats + 1 != areas[0]) begin
+            $error("denoiser rectangle of %0d beats ended after %0d", areas[0], beats + 1);
+          end
+          void'(areas.pop_front());
+          beats <= 0;
+        end else begin
+          if (beats + 1 >= areas[0]) begin
+            $error("denoiser rectangle of %0d beats has no last flag", areas[0]);
+          end
+          beats <= beats + 1;
+        end
+      end
+    end
+  end
 
   // the merge's last beat matches the tile size
   a_tile_last :
-  assert property (enable_q && px_take |-> mg_dn_px_i.last == body_end);
+  assert property (enable_q && mg_dn_px_valid_i && dn_mg_px_ready_o |-> mg_dn_px_i.last == tile_end);
 
-  // bottom rows overwrite the row carry only after its replay
-  a_carry_order :
-  assert property (px_take && carry_rows |-> !carry_busy);
+  // a row carry group is never read and written in one cycle
+  a_row_carry_port :
+  assert property ((row_read & row_write) == '0);
 
-  // reads are issued only against free output space
+  // emitting slots issue only against free output space
   a_out_space :
-  assert property (out_push |-> out_count < 6'(OutDepth));
+  assert property (out_push |-> out_count < 5'(OutDepth));
   a_in_flight :
   assert property (out_push |-> in_flight_q != '0);
 
@@ -93,6 +158,7 @@ bind tcn_denoise tcn_denoise_checker u_checker (
     .jc_all_flush_i(jc_all_flush_i),
     .enable_q(enable_q),
     .job_start(job_start),
+    .frame_width_q(frame_width_q),
     .mg_dn_px_valid_i(mg_dn_px_valid_i),
     .dn_mg_px_ready_o(dn_mg_px_ready_o),
     .mg_dn_px_i(mg_dn_px_i),
@@ -102,32 +168,46 @@ bind tcn_denoise tcn_denoise_checker u_checker (
     .dn_ow_px_valid_o(dn_ow_px_valid_o),
     .ow_dn_px_ready_i(ow_dn_px_ready_i),
     .dn_ow_px_o(dn_ow_px_o),
-    .fill_active_q(fill_active_q),
-    .filled_q(filled_q),
-    .scan_active(scan_active),
-    .px_take(px_take),
-    .body_end(body_end),
-    .carry_rows(carry_rows),
-    .carry_busy(carry_busy),
+    .tile_end((u_seq.row_q == u_seq.geometry_q.row_input_last)
+              && (u_seq.pair_q == u_seq.geometry_q.pair_input_last)),
+    .row_read({
+      u_store.g_row_carry[7].read,
+      u_store.g_row_carry[6].read,
+      u_store.g_row_carry[5].read,
+      u_store.g_row_carry[4].read,
+      u_store.g_row_carry[3].read,
+      u_store.g_row_carry[2].read,
+      u_store.g_row_carry[1].read,
+      u_store.g_row_carry[0].read
+    }),
+    .row_write({
+      u_store.g_row_carry[7].write,
+      u_store.g_row_carry[6].write,
+      u_store.g_row_carry[5].write,
+      u_store.g_row_carry[4].write,
+      u_store.g_row_carry[3].write,
+      u_store.g_row_carry[2].write,
+      u_store.g_row_carry[1].write,
+      u_store.g_row_carry[0].write
+    }),
     .out_push(out_push),
     .out_count(out_count),
     .in_flight_q(in_flight_q),
     .settings($bits(
         tcn_desc_t
     )'({
-      frame_width_q, frame_height_q, threshold_q, strength_q, noise_a_q, noise_b_q
+      frame_width_q, frame_height_q, h_q, strength_q, noise_a_q, noise_b_q
     })),
     .state(128'({
-      fill_buffer_q,
-      fill_carry_q,
-      scan_buffer_q,
-      scan_carry_q,
-      pair_q,
-      row_q,
-      column_q,
-      g_lanes[0].u_filter.value_o,
-      g_lanes[1].u_filter.value_o,
-      u_window.centre_o[0],
-      out_head.px[0][5:0]
+      u_seq.active_q,
+      u_seq.next_valid_q,
+      u_seq.row_q,
+      u_seq.pair_q,
+      u_window.values_q[2][2],
+      u_window.lower_q[0],
+      u_threshold.valid_q,
+      g_lanes[0].u_filter.value_q,
+      g_lanes[1].u_filter.value_q,
+      in_flight_q
     }))
 );

@@ -31,22 +31,24 @@ module tcn_denoise
     output tcn_px_beat_t dn_ow_px_o
 );
 
-  localparam int unsigned OutDepth = 32;
+  localparam int unsigned OutDepth = 16;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned RectDepth = 2;
-  localparam int unsigned CarryFirstRow = TILE - TOP_ROWS;
-  localparam int unsigned CarryFirstPair = TILE_PAIRS - LEFT_PAIRS;
 
   // enable and clock gate
   logic enable_q;
   logic job_start;
+  logic clear;
+  logic busy;
   logic gate_enable;
   logic clk_gated;
 
-  assign job_start   = jc_mg_start_i && jc_mg_job_i.desc.en.denoise;
-  assign gate_enable = enable_q || job_start || jc_all_flush_i;
+  assign job_start = jc_mg_start_i && jc_mg_job_i.desc.en.denoise;
+  assign clear = jc_all_flush_i || job_start;
+  assign gate_enable = job_start || jc_all_flush_i
+                    || (enable_q && (jc_mg_start_i || busy || mg_dn_rect_valid_i));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
     end else if (jc_all_flush_i) begin
@@ -66,7 +68,7 @@ module tcn_denoise
   // job settings
   logic [  WIDTH_W-1:0]              frame_width_q;
   logic [ HEIGHT_W-1:0]              frame_height_q;
-  logic [          7:0]              threshold_q;
+  logic [          7:0]              h_q;
   logic [STRENGTHS-1:0][        7:0] strength_q;
   logic [ CHANNELS-1:0][NOISE_W-1:0] noise_a_q;
   logic [ CHANNELS-1:0][NOISE_W-1:0] noise_b_q;
@@ -75,291 +77,213 @@ module tcn_denoise
     if (job_start) begin
       frame_width_q  <= jc_mg_job_i.desc.width;
       frame_height_q <= jc_mg_job_i.desc.height;
-      threshold_q    <= jc_mg_job_i.desc.denoise_h;
+      h_q            <= jc_mg_job_i.desc.denoise_h;
       strength_q     <= jc_mg_job_i.desc.denoise_strength;
       noise_a_q      <= jc_mg_job_i.desc.frame[jc_mg_job_i.desc.ref_index].noise_a;
       noise_b_q      <= jc_mg_job_i.desc.frame[jc_mg_job_i.desc.ref_index].noise_b;
     end
   end
 
-  // buffer occupancy
-  logic       fill_active_q;
-  logic       body_pending_q;
-  logic [1:0] filled_q;
-  logic       scan_active;
-  logic       header_ready;
-  logic       header_take;
-  logic       fill_done;
-  logic       scan_start;
-  logic       scan_done;
-  logic       carry_busy;
-  logic       rect_fifo_ready;
+  // slot sequencer
+  logic                                   tile_ready;
+  logic                                   rect_space;
+  logic                                   rect_push;
+  tcn_rect_t                              rect;
+  logic                                   px_ready;
+  logic                                   credit;
+  logic                                   issue;
+  tcn_dn_slot_t                           slot;
+  logic                                   line_read;
+  logic                                   threshold_read;
+  logic                                   row_read;
+  logic                                   column_read;
+  logic         [COLUMN_CARRY_ADDR_W-1:0] column_read_address;
+  logic                                   sequencer_busy;
 
-  assign header_ready = enable_q && !fill_active_q && ((filled_q + 2'(scan_active)) < 2'd2);
-  assign header_take  = header_ready && mg_dn_rect_valid_i;
-  assign fill_done    = fill_active_q && !body_pending_q && !carry_busy;
-  assign scan_start   = (filled_q != '0) && !scan_active && rect_fifo_ready;
-
-  // buffer indices, two for the tile body and three for the left columns
-  logic       fill_buffer_q;
-  logic [1:0] fill_carry_q;
-  logic [1:0] next_carry;
-  logic       scan_buffer_q;
-  logic [1:0] scan_carry_q;
-
-  function automatic logic [1:0] carry_next(logic [1:0] index);
-    return (index == 2'd2) ? 2'd0 : index + 1'b1;
-  endfunction
-
-  assign next_carry = carry_next(fill_carry_q);
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_active_q <= 1'b0;
-      filled_q      <= '0;
-      fill_buffer_q <= 1'b0;
-      fill_carry_q  <= '0;
-      scan_buffer_q <= 1'b0;
-      scan_carry_q  <= '0;
-    end else if (jc_all_flush_i || job_start) begin
-      fill_active_q <= 1'b0;
-      filled_q      <= '0;
-      fill_buffer_q <= 1'b0;
-      fill_carry_q  <= '0;
-      scan_buffer_q <= 1'b0;
-      scan_carry_q  <= '0;
-    end else begin
-      if (header_take) begin
-        fill_active_q <= 1'b1;
-      end else if (fill_done) begin
-        fill_active_q <= 1'b0;
-      end
-      if (fill_done != scan_start) begin
-        filled_q <= fill_done ? filled_q + 1'b1 : filled_q - 1'b1;
-      end
-      if (fill_done) begin
-        fill_buffer_q <= !fill_buffer_q;
-        fill_carry_q  <= next_carry;
-      end
-      if (scan_done) begin
-        scan_buffer_q <= !scan_buffer_q;
-        scan_carry_q  <= carry_next(scan_carry_q);
-      end
-    end
-  end
-
-  // tile body intake
-  logic                           px_take;
-  logic         [TILE_PAIR_W-1:0] pair_q;
-  logic         [TILE_LINE_W-1:0] row_q;
-  logic         [TILE_PAIR_W-1:0] pair_last_q;
-  logic         [TILE_LINE_W-1:0] row_last_q;
-  logic         [ TILE_COL_W-1:0] column_q;
-  logic                           body_end;
-  logic                           carry_rows;
-  tcn_dn_pair_t                   px_pair;
-
-  // rows that refill the row carry wait for its replay to pass them
-  assign carry_rows = (row_q >= TILE_LINE_W'(CarryFirstRow));
-  assign dn_mg_px_ready_o = enable_q ? (body_pending_q && !(carry_rows && carry_busy))
-                                     : ow_dn_px_ready_i;
-  assign px_take = enable_q && body_pending_q && !(carry_rows && carry_busy) && mg_dn_px_valid_i;
-  assign body_end = (pair_q == pair_last_q) && (row_q == row_last_q);
-
-  for (genvar l = 0; l < LANES; l++) begin : g_px_lanes
-    assign px_pair[l].value = mg_dn_px_i.px[l];
-    assign px_pair[l].wsum  = mg_dn_px_i.wsum[l];
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      body_pending_q <= 1'b0;
-    end else if (jc_all_flush_i) begin
-      body_pending_q <= 1'b0;
-    end else if (header_take) begin
-      body_pending_q <= 1'b1;
-    end else if (px_take && body_end) begin
-      body_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (header_take) begin
-      pair_q      <= '0;
-      row_q       <= '0;
-      pair_last_q <= TILE_PAIR_W'((mg_dn_rect_i.width >> 1) - 1'b1);
-      row_last_q  <= TILE_LINE_W'(mg_dn_rect_i.height - 1'b1);
-      column_q    <= TILE_COL_W'(mg_dn_rect_i.x >> $clog2(TILE));
-    end else if (px_take) begin
-      if (pair_q == pair_last_q) begin
-        pair_q <= '0;
-        row_q  <= row_q + 1'b1;
-      end else begin
-        pair_q <= pair_q + 1'b1;
-      end
-    end
-  end
-
-  // row carry
-  logic                            carry_valid;
-  logic         [CARRY_SLOT_W-1:0] carry_slot;
-  logic         [ TILE_PAIR_W-1:0] carry_pair;
-  tcn_dn_pair_t                    carry_data;
-
-  tcn_dn_carry u_carry (
-      .clk_i         (clk_gated),
-      .rst_ni        (rst_ni),
-      .flush_i       (jc_all_flush_i),
-      .write_i       (px_take && carry_rows),
-      .write_slot_i  (CARRY_SLOT_W'(row_q - TILE_LINE_W'(CarryFirstRow))),
-      .write_pair_i  ({column_q, pair_q}),
-      .write_data_i  (px_pair),
-      .start_i       (header_take && (mg_dn_rect_i.y != '0)),
-      .start_column_i(TILE_COL_W'(mg_dn_rect_i.x >> $clog2(TILE))),
-      .start_pairs_i ((TILE_PAIR_W + 1)'(mg_dn_rect_i.width >> 1)),
-      .busy_o        (carry_busy),
-      .out_valid_o   (carry_valid),
-      .out_slot_o    (carry_slot),
-      .out_pair_o    (carry_pair),
-      .out_data_o    (carry_data)
+  tcn_dn_seq u_seq (
+      .clk_i                (clk_gated),
+      .rst_ni               (rst_ni),
+      .clear_i              (clear),
+      .frame_width_i        (frame_width_q),
+      .frame_height_i       (frame_height_q),
+      .tile_valid_i         (enable_q && mg_dn_rect_valid_i),
+      .tile_ready_o         (tile_ready),
+      .tile_i               (mg_dn_rect_i),
+      .rect_space_i         (rect_space),
+      .rect_push_o          (rect_push),
+      .rect_o               (rect),
+      .px_valid_i           (mg_dn_px_valid_i),
+      .px_ready_o           (px_ready),
+      .credit_i             (credit),
+      .issue_o              (issue),
+      .slot_o               (slot),
+      .line_read_o          (line_read),
+      .threshold_read_o     (threshold_read),
+      .row_read_o           (row_read),
+      .column_read_o        (column_read),
+      .column_read_address_o(column_read_address),
+      .busy_o               (sequencer_busy)
   );
 
-  // rectangle scan
-  tcn_rect_t    scan_rect;
-  logic         issue;
-  tcn_dn_read_t read_request;
+  // line buffers, thresholds and carries
+  tcn_dn_pair_t       [  TAPS-2:0] line_data;
+  tcn_dn_thresholds_t              threshold_data;
+  tcn_dn_pair_t                    row_carry_data;
+  tcn_dn_pair_t                    column_carry_data;
+  logic                            column_valid;
+  tcn_dn_slot_t                    column_slot;
+  tcn_dn_pair_t                    column_input;
+  logic                            threshold_write;
+  logic               [       1:0] threshold_row;
+  logic               [PAIR_W-1:0] threshold_pair;
+  tcn_dn_thresholds_t              thresholds;
+  logic                            store_busy;
 
-  tcn_dn_rect u_rect (
-      .clk_i           (clk_gated),
-      .rst_ni          (rst_ni),
-      .flush_i         (jc_all_flush_i),
-      .frame_width_i   (frame_width_q),
-      .frame_height_i  (frame_height_q),
-      .capture_i       (header_take),
-      .capture_buffer_i(fill_buffer_q),
-      .tile_i          (mg_dn_rect_i),
-      .start_i         (scan_start),
-      .buffer_i        (scan_buffer_q),
-      .carry_buffer_i  (scan_carry_q),
-      .rect_o          (scan_rect),
-      .issue_i         (issue),
-      .active_o        (scan_active),
-      .done_o          (scan_done),
-      .read_o          (read_request)
+  tcn_dn_store u_store (
+      .clk_i                (clk_gated),
+      .rst_ni               (rst_ni),
+      .clear_i              (clear),
+      .line_read_i          (line_read),
+      .threshold_read_i     (threshold_read),
+      .row_read_i           (row_read),
+      .column_read_i        (column_read),
+      .read_row_i           (slot.row[$clog2(LINES)-1:0]),
+      .read_pair_i          (slot.pair),
+      .row_read_address_i   (slot.row_address),
+      .column_read_address_i(column_read_address),
+      .write_valid_i        (column_valid),
+      .write_slot_i         (column_slot),
+      .write_data_i         (column_input),
+      .threshold_write_i    (threshold_write),
+      .threshold_row_i      (threshold_row),
+      .threshold_pair_i     (threshold_pair),
+      .threshold_data_i     (thresholds),
+      .line_data_o          (line_data),
+      .threshold_data_o     (threshold_data),
+      .row_carry_data_o     (row_carry_data),
+      .column_carry_data_o  (column_carry_data),
+      .busy_o               (store_busy)
   );
 
-  // window assembly
-  logic                                    taps_valid;
-  logic [LANES-1:0][ OUT_W-1:0]            centre;
-  logic [LANES-1:0][WSUM_W-1:0]            wsum;
-  logic [LANES-1:0][       7:0][OUT_W-1:0] neighbour;
-  logic                                    odd_row;
-  logic                                    last;
+  // register window and neighbor tests
+  logic                                                        taps_valid;
+  logic           [LANES-1:0][       NEIGHBORS-1:0][OUT_W-1:0] taps;
+  logic           [LANES-1:0][       NEIGHBORS-1:0]            included;
+  tcn_dn_values_t                                              center;
+  logic           [LANES-1:0][STRENGTH_INDEX_W-1:0]            strength_index;
+  logic                                                        taps_last;
+  logic                                                        window_busy;
 
   tcn_dn_window u_window (
-      .clk_i          (clk_gated),
-      .rst_ni         (rst_ni),
-      .flush_i        (jc_all_flush_i),
-      .body_write_i   (px_take),
-      .body_buffer_i  (fill_buffer_q),
-      .body_row_i     (row_q),
-      .body_pair_i    (pair_q),
-      .body_data_i    (px_pair),
-      .top_write_i    (carry_valid),
-      .top_buffer_i   (fill_buffer_q),
-      .top_row_i      (carry_slot),
-      .top_pair_i     (carry_pair),
-      .top_data_i     (carry_data),
-      .left_write_i   (px_take && (pair_q >= TILE_PAIR_W'(CarryFirstPair))),
-      .left_buffer_i  (next_carry),
-      .left_row_i     (row_q),
-      .left_pair_i    (3'(pair_q - TILE_PAIR_W'(CarryFirstPair))),
-      .left_data_i    (px_pair),
-      .corner_write_i (carry_valid && (carry_pair >= TILE_PAIR_W'(CarryFirstPair))),
-      .corner_buffer_i(next_carry),
-      .corner_row_i   (carry_slot),
-      .corner_pair_i  (3'(carry_pair - TILE_PAIR_W'(CarryFirstPair))),
-      .corner_data_i  (carry_data),
-      .read_i         (issue),
-      .read_request_i (read_request),
-      .taps_valid_o   (taps_valid),
-      .centre_o       (centre),
-      .wsum_o         (wsum),
-      .neighbour_o    (neighbour),
-      .odd_row_o      (odd_row),
-      .last_o         (last)
+      .clk_i              (clk_gated),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .issue_i            (issue),
+      .slot_i             (slot),
+      .px_i               (mg_dn_px_i),
+      .line_data_i        (line_data),
+      .threshold_data_i   (threshold_data),
+      .row_carry_data_i   (row_carry_data),
+      .column_carry_data_i(column_carry_data),
+      .column_valid_o     (column_valid),
+      .column_slot_o      (column_slot),
+      .column_input_o     (column_input),
+      .taps_valid_o       (taps_valid),
+      .taps_o             (taps),
+      .included_o         (included),
+      .center_o           (center),
+      .strength_index_o   (strength_index),
+      .last_o             (taps_last),
+      .busy_o             (window_busy)
   );
 
-  // filter lanes, channel 2 * (y mod 2) + (x mod 2)
-  logic [LANES-1:0]             lane_valid;
-  logic [LANES-1:0][ OUT_W-1:0] lane_value;
-  logic [LANES-1:0][WSUM_W-1:0] lane_wsum;
-  logic [LANES-1:0]             lane_last;
+  // thresholds of the pixels that will be centers
+  tcn_dn_values_t column_values;
+  logic           threshold_busy;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_column_values
+    assign column_values[l] = column_input[l].value;
+  end
+
+  tcn_dn_threshold u_threshold (
+      .clk_i       (clk_gated),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .h_i         (h_q),
+      .noise_a_i   (noise_a_q),
+      .noise_b_i   (noise_b_q),
+      .valid_i     (column_valid && column_slot.center_next),
+      .row_i       (column_slot.row[1:0]),
+      .pair_i      (column_slot.pair),
+      .values_i    (column_values),
+      .valid_o     (threshold_write),
+      .row_o       (threshold_row),
+      .pair_o      (threshold_pair),
+      .thresholds_o(thresholds),
+      .busy_o      (threshold_busy)
+  );
+
+  // filter lanes
+  logic           [LANES-1:0] lane_valid;
+  tcn_dn_values_t             lane_value;
+  logic           [LANES-1:0] lane_last;
+  logic           [LANES-1:0] lane_busy;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lanes
-    logic [1:0] channel;
-
-    assign channel = {odd_row, 1'(l)};
-
     tcn_dn_filter u_filter (
-        .clk_i      (clk_gated),
-        .rst_ni     (rst_ni),
-        .flush_i    (jc_all_flush_i),
-        .threshold_i(threshold_q),
-        .strength_i (strength_q),
-        .noise_a_i  (noise_a_q[channel]),
-        .noise_b_i  (noise_b_q[channel]),
-        .valid_i    (taps_valid),
-        .centre_i   (centre[l]),
-        .wsum_i     (wsum[l]),
-        .neighbour_i(neighbour[l]),
-        .last_i     (last),
-        .valid_o    (lane_valid[l]),
-        .value_o    (lane_value[l]),
-        .wsum_o     (lane_wsum[l]),
-        .last_o     (lane_last[l])
+        .clk_i           (clk_gated),
+        .rst_ni          (rst_ni),
+        .clear_i         (clear),
+        .strength_i      (strength_q),
+        .valid_i         (taps_valid),
+        .taps_i          (taps[l]),
+        .included_i      (included[l]),
+        .center_i        (center[l]),
+        .strength_index_i(strength_index[l]),
+        .last_i          (taps_last),
+        .valid_o         (lane_valid[l]),
+        .value_o         (lane_value[l]),
+        .last_o          (lane_last[l]),
+        .busy_o          (lane_busy[l])
     );
   end
 
-  // output buffering, reads issue only against free space
+  // output buffering; slots that emit issue only against free space
   logic         [OutCountW-1:0] in_flight_q;
   logic         [OutCountW-1:0] out_count;
   logic                         out_push;
   logic                         out_valid;
   logic                         out_ready;
-  tcn_px_beat_t                 out_beat;
-  tcn_px_beat_t                 out_head;
+  tcn_dn_beat_t                 out_beat;
+  tcn_dn_beat_t                 out_head;
+  logic                         emit_issue;
   logic                         rect_valid;
   logic                         rect_ready;
   tcn_rect_t                    rect_head;
 
-  assign issue    = scan_active && (({1'b0, out_count} + {1'b0, in_flight_q}) < (OutCountW + 1)'(OutDepth));
-  assign out_push = &lane_valid;
-
-  always_comb begin
-    out_beat      = '0;
-    out_beat.px   = lane_value;
-    out_beat.wsum = lane_wsum;
-    out_beat.last = &lane_last;
-  end
+  assign emit_issue    = issue && slot.emit;
+  assign credit        = ({1'b0, out_count} + {1'b0, in_flight_q}) < (OutCountW + 1)'(OutDepth);
+  assign out_push      = &lane_valid;
+  assign out_beat.px   = lane_value;
+  assign out_beat.last = &lane_last;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
-    end else if (jc_all_flush_i) begin
+    end else if (clear) begin
       in_flight_q <= '0;
-    end else if (issue != out_push) begin
-      in_flight_q <= issue ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
+    end else if (emit_issue != out_push) begin
+      in_flight_q <= emit_issue ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
     end
   end
 
   tcn_fifo #(
-      .T    (tcn_px_beat_t),
+      .T    (tcn_dn_beat_t),
       .DEPTH(OutDepth)
   ) u_px_fifo (
       .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
-      .flush_i    (jc_all_flush_i),
+      .flush_i    (clear),
       .in_valid_i (out_push),
       // verilator lint_off PINCONNECTEMPTY
       .in_ready_o (),
@@ -377,10 +301,10 @@ module tcn_denoise
   ) u_rect_fifo (
       .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
-      .flush_i    (jc_all_flush_i),
-      .in_valid_i (scan_start),
-      .in_ready_o (rect_fifo_ready),
-      .in_data_i  (scan_rect),
+      .flush_i    (clear),
+      .in_valid_i (rect_push),
+      .in_ready_o (rect_space),
+      .in_data_i  (rect),
       .out_valid_o(rect_valid),
       .out_ready_i(rect_ready),
       .out_data_o (rect_head),
@@ -390,15 +314,25 @@ module tcn_denoise
   );
 
   // bypass without the denoiser
-  assign dn_mg_rect_ready_o = enable_q ? header_ready : ow_dn_rect_ready_i;
+  tcn_px_beat_t out_px;
+
+  always_comb begin
+    out_px      = '0;
+    out_px.px   = out_head.px;
+    out_px.last = out_head.last;
+  end
+
+  assign dn_mg_rect_ready_o = enable_q ? tile_ready : ow_dn_rect_ready_i;
+  assign dn_mg_px_ready_o = enable_q ? px_ready : ow_dn_px_ready_i;
   assign dn_ow_rect_valid_o = enable_q ? rect_valid : mg_dn_rect_valid_i;
   assign dn_ow_rect_o = enable_q ? rect_head : mg_dn_rect_i;
   assign rect_ready = enable_q && ow_dn_rect_ready_i;
   assign dn_ow_px_valid_o = enable_q ? out_valid : mg_dn_px_valid_i;
-  assign dn_ow_px_o = enable_q ? out_head : mg_dn_px_i;
+  assign dn_ow_px_o = enable_q ? out_px : mg_dn_px_i;
   assign out_ready = enable_q && ow_dn_px_ready_i;
 
-  assign dn_jc_idle_o = !fill_active_q && (filled_q == '0) && !scan_active && (in_flight_q == '0)
-                      && !out_valid && !rect_valid;
+  assign busy = sequencer_busy || store_busy || window_busy || threshold_busy || (|lane_busy)
+             || (in_flight_q != '0) || out_valid || rect_valid;
+  assign dn_jc_idle_o = !busy;
 
 endmodule

@@ -1,93 +1,330 @@
 module tcn_dn_store
+  import tcn_pkg::*;
   import tcn_dn_pkg::*;
-#(
-    parameter  int unsigned ROW_HIGH_W  = 2,
-    parameter  int unsigned PAIR_HIGH_W = 2,
-    parameter  int unsigned BUFFERS     = 2,
-    localparam int unsigned BufferW     = $clog2(BUFFERS),
-    localparam int unsigned RowW        = 3 + ROW_HIGH_W,
-    localparam int unsigned PairW       = 2 + PAIR_HIGH_W
-) (
+(
     input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-    input logic                       write_i,
-    input logic         [BufferW-1:0] write_buffer_i,
-    input logic         [   RowW-1:0] write_row_i,
-    input logic         [  PairW-1:0] write_pair_i,
-    input tcn_dn_pair_t               write_data_i,
+    // reads of one slot
+    input logic                           line_read_i,
+    input logic                           threshold_read_i,
+    input logic                           row_read_i,
+    input logic                           column_read_i,
+    input logic [      $clog2(LINES)-1:0] read_row_i,
+    input logic [             PAIR_W-1:0] read_pair_i,
+    input logic [   ROW_CARRY_ADDR_W-1:0] row_read_address_i,
+    input logic [COLUMN_CARRY_ADDR_W-1:0] column_read_address_i,
 
-    input  logic                                  read_i,
-    input  logic         [BufferW-1:0]            read_buffer_i,
-    input  logic         [   TAPS-1:0][ RowW-1:0] read_row_i,
-    input  logic         [   TAPS-1:0][PairW-1:0] read_pair_i,
-    output tcn_dn_pair_t [   TAPS-1:0][ TAPS-1:0] read_data_o
+    // input pair of a slot, two cycles after its reads return; only the write fields are used
+    input logic         write_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input tcn_dn_slot_t write_slot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input tcn_dn_pair_t write_data_i,
+
+    // thresholds of future centers
+    input logic                            threshold_write_i,
+    input logic               [       1:0] threshold_row_i,
+    input logic               [PAIR_W-1:0] threshold_pair_i,
+    input tcn_dn_thresholds_t              threshold_data_i,
+
+    // read data, one cycle after the reads
+    output tcn_dn_pair_t       [TAPS-2:0] line_data_o,
+    output tcn_dn_thresholds_t            threshold_data_o,
+    output tcn_dn_pair_t                  row_carry_data_o,
+    output tcn_dn_pair_t                  column_carry_data_o,
+    output logic                          busy_o
 );
 
-  localparam int unsigned RowBanks = 8;
-  localparam int unsigned PairBanks = 4;
-  localparam int unsigned Depth = BUFFERS << (ROW_HIGH_W + PAIR_HIGH_W);
-  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned LineSelectW = $clog2(LINES);
+  localparam int unsigned ThresholdSelectW = $clog2(THRESHOLD_LINES);
+  localparam int unsigned ValuesW = $bits(tcn_dn_values_t);
+  localparam int unsigned PairW = $bits(tcn_dn_pair_t);
+  localparam int unsigned ThresholdsW = $bits(tcn_dn_thresholds_t);
 
-  // three rows two apart and three adjacent pairs always fall in distinct banks
-  tcn_dn_pair_t [RowBanks-1:0][PairBanks-1:0] bank_data;
-  logic [TAPS-1:0][2:0] row_bank_q;
-  logic [TAPS-1:0][1:0] pair_bank_q;
+  // row of the reads, kept until their data returns
+  logic [LineSelectW-1:0] read_row_q;
+  logic [LineSelectW-1:0] data_row_q;
+  logic                   any_read_q;
+  logic                   any_read;
+
+  assign any_read = line_read_i || threshold_read_i || row_read_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_read_q <= 1'b0;
+    end else if (clear_i) begin
+      any_read_q <= 1'b0;
+    end else begin
+      any_read_q <= any_read;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (read_i) begin
-      for (int a = 0; a < TAPS; a++) begin
-        row_bank_q[a]  <= read_row_i[a][2:0];
-        pair_bank_q[a] <= read_pair_i[a][1:0];
+    if (any_read) begin
+      read_row_q <= read_row_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_read_q) begin
+      data_row_q <= read_row_q;
+    end
+  end
+
+  // line buffers, one input row each; a slot reads the four of its row's parity
+  tcn_dn_pair_t [          LINES-1:0] line_data;
+  logic         [          LINES-1:0] line_pending;
+  logic         [THRESHOLD_LINES-1:0] threshold_pending;
+  logic         [       TOP_ROWS-1:0] row_pending;
+
+  for (genvar b = 0; b < LINES; b++) begin : g_lines
+    logic                           read;
+    logic                           write;
+    logic                           read_q;
+    logic                           write_q;
+    logic         [LINE_ADDR_W-1:0] read_address_q;
+    logic         [LINE_ADDR_W-1:0] write_address_q;
+    tcn_dn_pair_t                   write_data_q;
+
+    assign read = line_read_i && (read_row_i[0] == b[0]);
+    assign write = write_valid_i && write_slot_i.line_write
+                && (write_slot_i.row[LineSelectW-1:0] == LineSelectW'(b));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q  <= 1'b0;
+        write_q <= 1'b0;
+      end else if (clear_i) begin
+        read_q  <= 1'b0;
+        write_q <= 1'b0;
+      end else begin
+        read_q  <= read;
+        write_q <= write;
       end
     end
-  end
 
-  for (genvar a = 0; a < TAPS; a++) begin : g_row_taps
-    for (genvar b = 0; b < TAPS; b++) begin : g_pair_taps
-      assign read_data_o[a][b] = bank_data[row_bank_q[a]][pair_bank_q[b]];
+    always_ff @(posedge clk_i) begin
+      if (read) begin
+        read_address_q <= LINE_ADDR_W'(read_pair_i);
+      end
+      if (write) begin
+        write_address_q <= LINE_ADDR_W'(write_slot_i.pair);
+        write_data_q    <= write_data_i;
+      end
     end
+
+    assign line_pending[b] = read_q || write_q;
+
+    tcn_sram_1r1w #(
+        .DEPTH(LINE_DEPTH),
+        .WIDTH(PairW),
+        .MACRO(1'b1)
+    ) u_line (
+        .clk_i  (clk_i),
+        .we_i   (write_q),
+        .waddr_i(write_address_q),
+        .wdata_i(write_data_q),
+        .re_i   (read_q),
+        .raddr_i(read_address_q),
+        .rdata_o(line_data[b])
+    );
   end
 
-  for (genvar r = 0; r < RowBanks; r++) begin : g_rows
-    for (genvar p = 0; p < PairBanks; p++) begin : g_pairs
-      logic [ ROW_HIGH_W-1:0] read_row_high;
-      logic [PAIR_HIGH_W-1:0] read_pair_high;
-      logic                   write_enable;
-      logic [      AddrW-1:0] write_address;
-      logic [      AddrW-1:0] read_address;
+  for (genvar i = 0; i < TAPS - 1; i++) begin : g_line_rows
+    logic [LineSelectW-1:0] select;
 
-      always_comb begin
-        read_row_high  = '0;
-        read_pair_high = '0;
-        for (int a = 0; a < TAPS; a++) begin
-          if (read_row_i[a][2:0] == 3'(r)) begin
-            read_row_high = read_row_i[a][RowW-1:3];
-          end
-          if (read_pair_i[a][1:0] == 2'(p)) begin
-            read_pair_high = read_pair_i[a][PairW-1:2];
+    assign select         = LineSelectW'(data_row_q) + LineSelectW'(2 * i);
+    assign line_data_o[i] = line_data[select];
+  end
+
+  // thresholds of the rows four above the input row
+  tcn_dn_thresholds_t [THRESHOLD_LINES-1:0] threshold_data;
+
+  for (genvar a = 0; a < THRESHOLD_LINES; a++) begin : g_thresholds
+    logic                                 read;
+    logic                                 write;
+    logic                                 read_q;
+    logic                                 write_q;
+    logic               [LINE_ADDR_W-1:0] read_address_q;
+    logic               [LINE_ADDR_W-1:0] write_address_q;
+    tcn_dn_thresholds_t                   write_data_q;
+
+    assign read  = threshold_read_i && (read_row_i[ThresholdSelectW-1:0] == ThresholdSelectW'(a));
+    assign write = threshold_write_i && (threshold_row_i == ThresholdSelectW'(a));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q  <= 1'b0;
+        write_q <= 1'b0;
+      end else if (clear_i) begin
+        read_q  <= 1'b0;
+        write_q <= 1'b0;
+      end else begin
+        read_q  <= read;
+        write_q <= write;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read) begin
+        read_address_q <= LINE_ADDR_W'(read_pair_i);
+      end
+      if (write) begin
+        write_address_q <= LINE_ADDR_W'(threshold_pair_i);
+        write_data_q    <= threshold_data_i;
+      end
+    end
+
+    assign threshold_pending[a] = read_q || write_q;
+
+    tcn_sram_1r1w #(
+        .DEPTH(LINE_DEPTH),
+        .WIDTH(ThresholdsW),
+        .MACRO(1'b1)
+    ) u_threshold (
+        .clk_i  (clk_i),
+        .we_i   (write_q),
+        .waddr_i(write_address_q),
+        .wdata_i(write_data_q),
+        .re_i   (read_q),
+        .raddr_i(read_address_q),
+        .rdata_o(threshold_data[a])
+    );
+  end
+
+  assign threshold_data_o = threshold_data[data_row_q[ThresholdSelectW-1:0]];
+
+  // row carry, one group of one-port macros per row; weight sums only for rows that are centers
+  tcn_dn_pair_t [TOP_ROWS-1:0] row_data;
+
+  for (genvar g = 0; g < TOP_ROWS; g++) begin : g_row_carry
+    localparam bit Centers = (g >= TOP_ROWS - SHIFT_ROWS);
+    localparam int unsigned GroupW = Centers ? PairW : ValuesW;
+
+    logic                        read;
+    logic                        write;
+    logic                        request_q;
+    logic                        write_q;
+    logic [ROW_CARRY_ADDR_W-1:0] address_q;
+    logic [          GroupW-1:0] write_data_q;
+    logic [          GroupW-1:0] read_data;
+
+    assign read = row_read_i && (read_row_i[LineSelectW-1:0] == LineSelectW'(g));
+    assign write = write_valid_i && write_slot_i.row_write
+                && (write_slot_i.row[LineSelectW-1:0] == LineSelectW'(g));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        request_q <= 1'b0;
+        write_q   <= 1'b0;
+      end else if (clear_i) begin
+        request_q <= 1'b0;
+        write_q   <= 1'b0;
+      end else begin
+        request_q <= read || write;
+        write_q   <= write;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write) begin
+        address_q <= write_slot_i.row_address;
+      end else if (read) begin
+        address_q <= row_read_address_i;
+      end
+    end
+
+    if (Centers) begin : g_pair
+      always_ff @(posedge clk_i) begin
+        if (write) begin
+          write_data_q <= write_data_i;
+        end
+      end
+
+      assign row_data[g] = read_data;
+    end else begin : g_values
+      always_ff @(posedge clk_i) begin
+        if (write) begin
+          for (int l = 0; l < LANES; l++) begin
+            write_data_q[l*OUT_W+:OUT_W] <= write_data_i[l].value;
           end
         end
       end
 
-      assign write_enable = write_i && (write_row_i[2:0] == 3'(r)) && (write_pair_i[1:0] == 2'(p));
-      assign write_address = AddrW'({
-        write_buffer_i, write_row_i[RowW-1:3], write_pair_i[PairW-1:2]
-      });
-      assign read_address = AddrW'({read_buffer_i, read_row_high, read_pair_high});
+      for (genvar l = 0; l < LANES; l++) begin : g_lanes
+        assign row_data[g][l].value = read_data[l*OUT_W+:OUT_W];
+        assign row_data[g][l].wsum  = '0;
+      end
+    end
 
-      tcn_sram_1r1w #(
-          .DEPTH(Depth),
-          .WIDTH($bits(tcn_dn_pair_t))
-      ) u_bank (
-          .clk_i  (clk_i),
-          .we_i   (write_enable),
-          .waddr_i(write_address),
-          .wdata_i(write_data_i),
-          .re_i   (read_i),
-          .raddr_i(read_address),
-          .rdata_o(bank_data[r][p])
-      );
+    assign row_pending[g] = request_q;
+
+    tcn_sram_1p #(
+        .DEPTH(ROW_CARRY_DEPTH),
+        .WIDTH(GroupW),
+        .MACRO(1'b1)
+    ) u_rows (
+        .clk_i  (clk_i),
+        .req_i  (request_q),
+        .we_i   (write_q),
+        .addr_i (address_q),
+        .wdata_i(write_data_q),
+        .rdata_o(read_data)
+    );
+  end
+
+  assign row_carry_data_o = row_data[data_row_q[LineSelectW-1:0]];
+
+  // column carry, one half per tile parity
+  logic                                   column_read_q;
+  logic                                   column_write_q;
+  logic                                   column_write;
+  logic         [COLUMN_CARRY_ADDR_W-1:0] column_read_address_q;
+  logic         [COLUMN_CARRY_ADDR_W-1:0] column_write_address_q;
+  tcn_dn_pair_t                           column_write_data_q;
+
+  assign column_write = write_valid_i && write_slot_i.column_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_read_q  <= 1'b0;
+      column_write_q <= 1'b0;
+    end else if (clear_i) begin
+      column_read_q  <= 1'b0;
+      column_write_q <= 1'b0;
+    end else begin
+      column_read_q  <= column_read_i;
+      column_write_q <= column_write;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (column_read_i) begin
+      column_read_address_q <= column_read_address_i;
+    end
+    if (column_write) begin
+      column_write_address_q <= write_slot_i.column_address;
+      column_write_data_q    <= write_data_i;
+    end
+  end
+
+  tcn_sram_1r1w #(
+      .DEPTH(COLUMN_CARRY_DEPTH),
+      .WIDTH(PairW),
+      .MACRO(1'b1)
+  ) u_columns (
+      .clk_i  (clk_i),
+      .we_i   (column_write_q),
+      .waddr_i(column_write_address_q),
+      .wdata_i(column_write_data_q),
+      .re_i   (column_read_q),
+      .raddr_i(column_read_address_q),
+      .rdata_o(column_carry_data_o)
+  );
+
+  assign busy_o = any_read_q || (|line_pending) || (|threshold_pending) || (|row_pending)
+               || column_read_q || column_write_q;
 
 endmodule

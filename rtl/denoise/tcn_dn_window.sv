@@ -4,250 +4,272 @@ module tcn_dn_window
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic flush_i,
+    input logic clear_i,
 
-    // tile body, rows 6 to 37 and pairs 5 to 20
-    input logic                           body_write_i,
-    input logic                           body_buffer_i,
-    input logic         [TILE_LINE_W-1:0] body_row_i,
-    input logic         [TILE_PAIR_W-1:0] body_pair_i,
-    input tcn_dn_pair_t                   body_data_i,
+    // issued slot and its merge pixel
+    input logic         issue_i,
+    input tcn_dn_slot_t slot_i,
+    // the merge's last flag is only checked
+    // verilator lint_off UNUSEDSIGNAL
+    input tcn_px_beat_t px_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-    // rows above the tile, replayed from the row carry
-    input logic                            top_write_i,
-    input logic                            top_buffer_i,
-    input logic         [CARRY_SLOT_W-1:0] top_row_i,
-    input logic         [ TILE_PAIR_W-1:0] top_pair_i,
-    input tcn_dn_pair_t                    top_data_i,
+    // store data of the slot, two cycles after issue
+    input tcn_dn_pair_t       [TAPS-2:0] line_data_i,
+    input tcn_dn_thresholds_t            threshold_data_i,
+    input tcn_dn_pair_t                  row_carry_data_i,
+    input tcn_dn_pair_t                  column_carry_data_i,
 
-    // columns left of the tile, below and above its first row
-    input logic                            left_write_i,
-    input logic         [             1:0] left_buffer_i,
-    input logic         [ TILE_LINE_W-1:0] left_row_i,
-    input logic         [             2:0] left_pair_i,
-    input tcn_dn_pair_t                    left_data_i,
-    input logic                            corner_write_i,
-    input logic         [             1:0] corner_buffer_i,
-    input logic         [CARRY_SLOT_W-1:0] corner_row_i,
-    input logic         [             2:0] corner_pair_i,
-    input tcn_dn_pair_t                    corner_data_i,
+    // input pair as it enters the window
+    output logic         column_valid_o,
+    output tcn_dn_slot_t column_slot_o,
+    output tcn_dn_pair_t column_input_o,
 
-    // one output pair per read
-    input  logic                                            read_i,
-    input  tcn_dn_read_t                                    read_request_i,
-    output logic                                            taps_valid_o,
-    output logic         [LANES-1:0][ OUT_W-1:0]            centre_o,
-    output logic         [LANES-1:0][WSUM_W-1:0]            wsum_o,
-    output logic         [LANES-1:0][       7:0][OUT_W-1:0] neighbour_o,
-    output logic                                            odd_row_o,
-    output logic                                            last_o
+    // taps of one complete window
+    output logic                                                        taps_valid_o,
+    output logic           [LANES-1:0][       NEIGHBORS-1:0][OUT_W-1:0] taps_o,
+    output logic           [LANES-1:0][       NEIGHBORS-1:0]            included_o,
+    output tcn_dn_values_t                                              center_o,
+    output logic           [LANES-1:0][STRENGTH_INDEX_W-1:0]            strength_index_o,
+    output logic                                                        last_o,
+    output logic                                                        busy_o
 );
 
-  localparam int unsigned BodyRowW = TILE_LINE_W;
-  localparam int unsigned TopRowW = 4;
-  localparam int unsigned BodyPairW = 4;
-  localparam int unsigned LeftPairW = 3;
+  localparam int unsigned Center = TAPS / 2;
+  localparam int unsigned Newest = TAPS - 1;
+  localparam int unsigned SelectW = $clog2(TAPS);
+  localparam int unsigned StrengthShift = 7;
 
-  // tap positions and their regions
-  logic [TAPS-1:0][ LOCAL_ROW_W-1:0] tap_row;
-  logic [TAPS-1:0][LOCAL_PAIR_W-1:0] tap_pair;
-  logic [TAPS-1:0]                   tap_top;
-  logic [TAPS-1:0]                   tap_left;
-  logic [TAPS-1:0][    BodyRowW-1:0] body_row;
-  logic [TAPS-1:0][     TopRowW-1:0] top_row;
-  logic [TAPS-1:0][   BodyPairW-1:0] body_pair;
-  logic [TAPS-1:0][   LeftPairW-1:0] left_pair;
+  // read and return stages
+  logic         read_valid_q;
+  logic         data_valid_q;
+  logic         column_valid_q;
+  tcn_dn_slot_t read_slot_q;
+  tcn_dn_slot_t data_slot_q;
+  tcn_dn_slot_t column_slot_q;
+  tcn_dn_pair_t read_px_q;
+  tcn_dn_pair_t data_px_q;
+  tcn_dn_pair_t px_pair;
+  logic         px_take;
 
-  for (genvar a = 0; a < TAPS; a++) begin : g_taps
-    assign tap_row[a]   = read_request_i.row + LOCAL_ROW_W'(2 * a) - LOCAL_ROW_W'(2);
-    assign tap_pair[a]  = read_request_i.pair + LOCAL_PAIR_W'(a) - LOCAL_PAIR_W'(1);
-    assign tap_top[a]   = (tap_row[a] < LOCAL_ROW_W'(TOP_ROWS));
-    assign tap_left[a]  = (tap_pair[a] < LOCAL_PAIR_W'(LEFT_PAIRS));
-    assign body_row[a]  = BodyRowW'(tap_row[a] - LOCAL_ROW_W'(TOP_ROWS));
-    assign top_row[a]   = TopRowW'(tap_row[a]);
-    assign body_pair[a] = BodyPairW'(tap_pair[a] - LOCAL_PAIR_W'(LEFT_PAIRS));
-    assign left_pair[a] = LeftPairW'(tap_pair[a]);
+  assign px_take = issue_i && (slot_i.source == SOURCE_MERGE);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_px
+    assign px_pair[l].value = px_i.px[l];
+    assign px_pair[l].wsum  = px_i.wsum[l];
   end
 
-  // region stores
-  tcn_dn_pair_t [TAPS-1:0][TAPS-1:0] body_data;
-  tcn_dn_pair_t [TAPS-1:0][TAPS-1:0] top_data;
-  tcn_dn_pair_t [TAPS-1:0][TAPS-1:0] left_data;
-  tcn_dn_pair_t [TAPS-1:0][TAPS-1:0] corner_data;
-
-  tcn_dn_store #(
-      .ROW_HIGH_W (2),
-      .PAIR_HIGH_W(2),
-      .BUFFERS    (2)
-  ) u_body (
-      .clk_i         (clk_i),
-      .write_i       (body_write_i),
-      .write_buffer_i(body_buffer_i),
-      .write_row_i   (body_row_i),
-      .write_pair_i  (body_pair_i),
-      .write_data_i  (body_data_i),
-      .read_i        (read_i),
-      .read_buffer_i (read_request_i.buffer),
-      .read_row_i    (body_row),
-      .read_pair_i   (body_pair),
-      .read_data_o   (body_data)
-  );
-
-  tcn_dn_store #(
-      .ROW_HIGH_W (1),
-      .PAIR_HIGH_W(2),
-      .BUFFERS    (2)
-  ) u_top (
-      .clk_i         (clk_i),
-      .write_i       (top_write_i),
-      .write_buffer_i(top_buffer_i),
-      .write_row_i   (TopRowW'(top_row_i)),
-      .write_pair_i  (top_pair_i),
-      .write_data_i  (top_data_i),
-      .read_i        (read_i),
-      .read_buffer_i (read_request_i.buffer),
-      .read_row_i    (top_row),
-      .read_pair_i   (body_pair),
-      .read_data_o   (top_data)
-  );
-
-  tcn_dn_store #(
-      .ROW_HIGH_W (2),
-      .PAIR_HIGH_W(1),
-      .BUFFERS    (3)
-  ) u_left (
-      .clk_i         (clk_i),
-      .write_i       (left_write_i),
-      .write_buffer_i(left_buffer_i),
-      .write_row_i   (left_row_i),
-      .write_pair_i  (left_pair_i),
-      .write_data_i  (left_data_i),
-      .read_i        (read_i),
-      .read_buffer_i (read_request_i.carry_buffer),
-      .read_row_i    (body_row),
-      .read_pair_i   (left_pair),
-      .read_data_o   (left_data)
-  );
-
-  tcn_dn_store #(
-      .ROW_HIGH_W (1),
-      .PAIR_HIGH_W(1),
-      .BUFFERS    (3)
-  ) u_corner (
-      .clk_i         (clk_i),
-      .write_i       (corner_write_i),
-      .write_buffer_i(corner_buffer_i),
-      .write_row_i   (TopRowW'(corner_row_i)),
-      .write_pair_i  (corner_pair_i),
-      .write_data_i  (corner_data_i),
-      .read_i        (read_i),
-      .read_buffer_i (read_request_i.carry_buffer),
-      .read_row_i    (top_row),
-      .read_pair_i   (left_pair),
-      .read_data_o   (corner_data)
-  );
-
-  // read stage
-  logic                    read_q;
-  logic         [TAPS-1:0] top_q;
-  logic         [TAPS-1:0] left_q;
-  tcn_dn_side_t            read_side_q;
-
-  always_ff @(posedge clk_i) begin
-    if (read_i) begin
-      top_q       <= tap_top;
-      left_q      <= tap_left;
-      read_side_q <= read_request_i.side;
-    end
-  end
-
-  // selected words, registered before any arithmetic
-  logic                              window_q;
-  tcn_dn_pair_t [TAPS-1:0][TAPS-1:0] window_data_q;
-  tcn_dn_side_t                      window_side_q;
-
-  always_ff @(posedge clk_i) begin
-    if (read_q) begin
-      for (int a = 0; a < TAPS; a++) begin
-        for (int b = 0; b < TAPS; b++) begin
-          unique case ({
-            top_q[a], left_q[b]
-          })
-            2'b00:   window_data_q[a][b] <= body_data[a][b];
-            2'b01:   window_data_q[a][b] <= left_data[a][b];
-            2'b10:   window_data_q[a][b] <= top_data[a][b];
-            default: window_data_q[a][b] <= corner_data[a][b];
-          endcase
-        end
-      end
-      window_side_q <= read_side_q;
-    end
-  end
-
-  // edge mirrors: a tap past the edge is the centre or the opposite tap
-  logic                                    taps_q;
-  logic [ TAPS-1:0][2*TAPS-1:0][OUT_W-1:0] value;
-  logic [ TAPS-1:0][       1:0]            row_source;
-  logic [LANES-1:0][  TAPS-1:0][      2:0] column_source;
-
-  for (genvar a = 0; a < TAPS; a++) begin : g_window_rows
-    for (genvar b = 0; b < TAPS; b++) begin : g_window_pairs
-      for (genvar l = 0; l < LANES; l++) begin : g_window_lanes
-        assign value[a][2*b+l] = window_data_q[a][b][l].value;
-      end
-    end
-  end
-
-  always_comb begin
-    row_source[0] = window_side_q.top_first ? 2'd2 : window_side_q.top_second ? 2'd1 : 2'd0;
-    row_source[1] = 2'd1;
-    row_source[2] = window_side_q.bottom_last ? 2'd0 : window_side_q.bottom_second ? 2'd1 : 2'd2;
-    column_source[0][0] = window_side_q.left_edge ? 3'd4 : 3'd0;
-    column_source[0][1] = 3'd2;
-    column_source[0][2] = window_side_q.right_edge ? 3'd2 : 3'd4;
-    column_source[1][0] = window_side_q.left_edge ? 3'd3 : 3'd1;
-    column_source[1][1] = 3'd3;
-    column_source[1][2] = window_side_q.right_edge ? 3'd1 : 3'd5;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (window_q) begin
-      for (int l = 0; l < LANES; l++) begin
-        automatic int n = 0;
-        for (int a = 0; a < TAPS; a++) begin
-          for (int b = 0; b < TAPS; b++) begin
-            if (a == 1 && b == 1) begin
-              centre_o[l] <= value[1][column_source[l][1]];
-            end else begin
-              neighbour_o[l][n] <= value[row_source[a]][column_source[l][b]];
-              n++;
-            end
-          end
-        end
-        wsum_o[l] <= window_data_q[1][1][l].wsum;
-      end
-      odd_row_o <= window_side_q.odd_row;
-      last_o    <= window_side_q.last;
-    end
-  end
-
-  // valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q   <= 1'b0;
-      window_q <= 1'b0;
-      taps_q   <= 1'b0;
-    end else if (flush_i) begin
-      read_q   <= 1'b0;
-      window_q <= 1'b0;
-      taps_q   <= 1'b0;
+      read_valid_q   <= 1'b0;
+      data_valid_q   <= 1'b0;
+      column_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      read_valid_q   <= 1'b0;
+      data_valid_q   <= 1'b0;
+      column_valid_q <= 1'b0;
     end else begin
-      read_q   <= read_i;
-      window_q <= read_q;
-      taps_q   <= window_q;
+      read_valid_q   <= issue_i;
+      data_valid_q   <= read_valid_q;
+      column_valid_q <= data_valid_q;
     end
   end
 
-  assign taps_valid_o = taps_q;
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      read_slot_q <= slot_i;
+    end
+    if (px_take) begin
+      read_px_q <= px_pair;
+    end
+    if (read_valid_q) begin
+      data_slot_q <= read_slot_q;
+    end
+    if (read_valid_q && (read_slot_q.source == SOURCE_MERGE)) begin
+      data_px_q <= read_px_q;
+    end
+    if (data_valid_q) begin
+      column_slot_q <= data_slot_q;
+    end
+  end
+
+  // input pair of the slot
+  tcn_dn_pair_t input_pair;
+
+  always_comb begin
+    unique case (data_slot_q.source)
+      SOURCE_ROW_CARRY:    input_pair = row_carry_data_i;
+      SOURCE_COLUMN_CARRY: input_pair = column_carry_data_i;
+      default:             input_pair = data_px_q;
+    endcase
+  end
+
+  // mirror selects: a tap past a frame edge reads its mirror image inside the window
+  function automatic logic [SelectW-1:0] row_source(int row, tcn_dn_edge_t top,
+                                                    tcn_dn_edge_t bottom);
+    int distance;
+    if (top.mirror) begin
+      distance = int'(top.distance);
+      if (2 * row + distance < 4) return SelectW'(4 - distance - row);
+    end
+    if (bottom.mirror) begin
+      distance = int'(bottom.distance);
+      if (2 * row > 4 + distance) return SelectW'(4 + distance - row);
+    end
+    return SelectW'(row);
+  endfunction
+
+  function automatic logic [SelectW-1:0] column_source(int column, int lane, tcn_dn_edge_t left,
+                                                       tcn_dn_edge_t right);
+    int distance;
+    if (left.mirror) begin
+      distance = int'(left.distance);
+      if (column + distance < 2) return SelectW'(4 - 2 * distance - lane - column);
+    end
+    if (right.mirror) begin
+      distance = int'(right.distance);
+      if (column > 2 + distance) return SelectW'(5 + 2 * distance - lane - column);
+    end
+    return SelectW'(column);
+  endfunction
+
+  logic [TAPS-1:0][SelectW-1:0] row_source_q;
+  logic [LANES-1:0][TAPS-1:0][SelectW-1:0] column_source_q;
+
+  always_ff @(posedge clk_i) begin
+    if (data_valid_q) begin
+      for (int i = 0; i < TAPS; i++) begin
+        row_source_q[i] <= row_source(i, data_slot_q.edges.top, data_slot_q.edges.bottom);
+        for (int l = 0; l < LANES; l++) begin
+          column_source_q[l][i] <=
+              column_source(i, l, data_slot_q.edges.left, data_slot_q.edges.right);
+        end
+      end
+    end
+  end
+
+  // register window, five rows two apart by five pairs; the center row keeps its weight sums
+  // and thresholds
+  tcn_dn_values_t     [       TAPS-1:0][   TAPS-1:0]             values_q;
+  logic               [      LANES-1:0][ WSUM_W-1:0]             input_wsum_q;
+  logic               [  Newest:Center][  LANES-1:0][WSUM_W-1:0] center_wsum_q;
+  tcn_dn_thresholds_t [Newest:Center+1]                          threshold_q;
+  // elements of a packed array are unsigned, so each is read through $signed
+  logic               [      LANES-1:0][BOUND_W-1:0]             lower_q;
+  logic               [      LANES-1:0][BOUND_W-1:0]             upper_q;
+
+  always_ff @(posedge clk_i) begin
+    if (data_valid_q) begin
+      for (int i = 0; i < TAPS; i++) begin
+        for (int p = 0; p < Newest; p++) begin
+          values_q[i][p] <= values_q[i][p+1];
+        end
+      end
+      for (int i = 0; i < Newest; i++) begin
+        for (int l = 0; l < LANES; l++) begin
+          values_q[i][Newest][l] <= line_data_i[i][l].value;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        values_q[Newest][Newest][l] <= input_pair[l].value;
+        input_wsum_q[l]             <= input_pair[l].wsum;
+        center_wsum_q[Newest][l]    <= line_data_i[Center][l].wsum;
+      end
+      for (int p = Center; p < Newest; p++) begin
+        center_wsum_q[p] <= center_wsum_q[p+1];
+      end
+      threshold_q[Newest] <= threshold_data_i;
+      for (int p = Center + 1; p < Newest; p++) begin
+        threshold_q[p] <= threshold_q[p+1];
+      end
+
+      // accepted range u - (16 t + 15) to u + 16 t + 15, empty for t = -1
+      for (int l = 0; l < LANES; l++) begin
+        lower_q[l] <= $signed(
+            {2'b00, values_q[Center][Center+1][l]}
+        ) - BOUND_W'($signed(
+            {threshold_q[Center+1][l], 4'hf}
+        ));
+        upper_q[l] <= $signed(
+            {2'b00, values_q[Center][Center+1][l]}
+        ) + BOUND_W'($signed(
+            {threshold_q[Center+1][l], 4'hf}
+        ));
+      end
+    end
+  end
+
+  assign column_valid_o = column_valid_q;
+  assign column_slot_o  = column_slot_q;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_input
+    assign column_input_o[l].value = values_q[Newest][Newest][l];
+    assign column_input_o[l].wsum  = input_wsum_q[l];
+  end
+
+  // taps with their mirrors, and the neighbor tests
+  logic [LANES-1:0][NEIGHBORS-1:0][OUT_W-1:0] taps;
+  logic [LANES-1:0][NEIGHBORS-1:0]            included;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      int n;
+      n = 0;
+      for (int i = 0; i < TAPS; i++) begin
+        for (int p = 0; p < TAPS; p++) begin
+          if (i != Center || p != Center) begin
+            taps[l][n] = values_q[row_source_q[i]][column_source_q[l][p]][l];
+            included[l][n] = ($signed({2'b00, taps[l][n]}) >= $signed(lower_q[l])) &&
+                ($signed({2'b00, taps[l][n]}) <= $signed(upper_q[l]));
+            n++;
+          end
+        end
+      end
+    end
+  end
+
+  logic                                                        taps_valid_q;
+  logic           [LANES-1:0][       NEIGHBORS-1:0][OUT_W-1:0] taps_q;
+  logic           [LANES-1:0][       NEIGHBORS-1:0]            included_q;
+  tcn_dn_values_t                                              center_q;
+  logic           [LANES-1:0][STRENGTH_INDEX_W-1:0]            strength_index_q;
+  logic                                                        last_q;
+  logic                                                        emit;
+
+  assign emit = column_valid_q && column_slot_q.emit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taps_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      taps_valid_q <= 1'b0;
+    end else begin
+      taps_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int n = 0; n < NEIGHBORS; n++) begin
+          taps_q[l][n] <= included[l][n] ? taps[l][n] : '0;
+        end
+        included_q[l] <= included[l];
+        center_q[l] <= values_q[Center][Center][l];
+        strength_index_q[l] <= (center_wsum_q[Center][l] >> StrengthShift) >= WSUM_W'(STRENGTHS)
+                             ? STRENGTH_INDEX_W'(STRENGTHS - 1)
+                             : STRENGTH_INDEX_W'(center_wsum_q[Center][l] >> StrengthShift);
+      end
+      last_q <= column_slot_q.last;
+    end
+  end
+
+  assign taps_valid_o     = taps_valid_q;
+  assign taps_o           = taps_q;
+  assign included_o       = included_q;
+  assign center_o         = center_q;
+  assign strength_index_o = strength_index_q;
+  assign last_o           = last_q;
+  assign busy_o           = read_valid_q || data_valid_q || column_valid_q || taps_valid_q;
 
 endmodule

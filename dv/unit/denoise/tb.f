@@ -1,5 +1,6 @@
 rtl/pkg/tcn_pkg.sv
 rtl/lib/tcn_fifo.sv
+rtl/lib/sim/tcn_sram_1p.sv
 rtl/lib/sim/tcn_sram_1r1w.sv
 rtl/lib/sim/tcn_clock_gate.sv
 -f rtl/denoise/denoise.f
