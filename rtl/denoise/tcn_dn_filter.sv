@@ -198,21 +198,23 @@ module tcn_dn_filter
     end
   end
 
-  // rounded step and clamp
+  // rounded step and clamp; adding 128 before the floor shift carries bit 7 into the sum
   logic signed [ResultW-1:0] result;
   logic        [  OUT_W-1:0] value_q;
 
   assign result = $signed(
       ResultW'(center_q[8])
-  ) + ($signed(
-      ResultW'(step_q) + ResultW'(128)
-  ) >>> 8);
+  ) + $signed(
+      ResultW'(step_q >>> 8)
+  ) + $signed(
+      ResultW'(step_q[7])
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      if (result < 0) begin
+      if (result[ResultW-1]) begin
         value_q <= '0;
-      end else if (result > $signed(ResultW'((1 << OUT_W) - 1))) begin
+      end else if (result[ResultW-2:OUT_W] != '0) begin
         value_q <= '1;
       end else begin
         value_q <= OUT_W'(result);

@@ -468,8 +468,9 @@ module tb_denoise;
     px_in          = '0;
     rect_out_ready = 1'b0;
     px_out_ready   = 1'b0;
-    // a falling edge is needed, because the gated flops see no clock in reset
-    @(negedge clk);
+    // the reset falls before the first clock edge, because the gated flops see no clock in reset
+    // and the checker is live until it is asserted
+    #0.5;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
