@@ -116,49 +116,133 @@ written for it.
 ``tcn_denoise`` sits between the merge and the writer. Without ``DENOISE`` it
 connects the merge's rectangle and pixel channels to the writer
 combinationally and its clock gate stays closed. With ``DENOISE`` it takes one
-tile and emits that tile's shifted rectangle on the same channel types.
+tile and emits that tile's shifted rectangle on the same channel types. Its
+output beats carry zero weight sums, which the writer does not read.
 
-The denoiser gathers the input of a rectangle in a local window of 38 rows by
-42 columns, whose row 0 and column 0 are frame row ``32 k - 6`` and column
-``32 j - 10``. Four stores hold it:
+Spatial denoiser
+----------------
+
+The denoiser streams over the input of one rectangle at one pixel pair per
+cycle and emits filtered pairs in the rectangle's raster order. Each cycle is
+a slot: one input pair enters a register window and, once the window is
+complete, the center two pairs to the left and four rows up leaves for the
+filter. Positions are local to the rectangle. Local row 0 is frame row
+``32 k - 8`` and local pair 0 holds frame columns ``32 j - 12`` and
+``32 j - 11``, so a full interior tile streams 40 rows of 22 pairs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 14 40
+   :widths: 24 26 50
+
+   * - Local rows or pairs
+     - Source
+     - Present
+   * - rows 0 to 7, pairs 6 to 21
+     - row carry
+     - from the second tile row on
+   * - pairs 0 to 5
+     - column carry
+     - from the second tile column on
+   * - rows 8 on, pairs 6 on
+     - merge tile
+     - always
+   * - 4 rows after the last
+     - none, mirrored
+     - in the last tile row
+   * - 2 pairs after the last
+     - none, mirrored
+     - in the last tile column
+
+A tile therefore costs ``(h + 8 + 4) x (w / 2 + 6 + 2)`` slots for a tile of
+``w x h`` pixels, leaving out the 8 and 6 in the first tile row and column and
+the 4 and 2 everywhere but the last. The stream moves from row to row and
+from tile to tile without a gap, because the next tile's header is taken and
+decoded while the current tile streams. A slot waits only for its merge pixel
+or, if it emits, for output space.
+
+Stores
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 20 42
 
    * - Store
-     - Part of the window
-     - Buffers
-     - Written from
-   * - body
-     - rows 6 to 37, columns 10 to 41
-     - 2
-     - the merge tile
-   * - top
-     - rows 0 to 5, columns 10 to 41
-     - 2
-     - the row carry, replayed when the tile header is taken
-   * - left
-     - rows 6 to 37, columns 0 to 9
-     - 3
-     - the previous tile's columns 22 to 31
-   * - corner
-     - rows 0 to 5, columns 0 to 9
-     - 3
-     - the previous tile's replayed row carry
+     - Shape
+     - Macros
+     - Use
+   * - line buffers
+     - 8 x 32 x 64 bits, 1R1W
+     - 8 register files
+     - Input row ``r`` is written to buffer ``r mod 8``. A slot reads the
+       four buffers of its row's parity, which hold rows ``r - 8`` to
+       ``r - 2``, before the same slot overwrites row ``r - 8``.
+   * - thresholds
+     - 4 x 32 x 30 bits, 1R1W
+     - 4 register files
+     - ``t`` of both pixels of a pair that will be a center, written from
+       row ``r`` and read four rows later with the center row.
+   * - column carry
+     - 512 x 64 bits, 1R1W
+     - 4 register files
+     - Pairs 16 to 21 of every input row, written into the half that the
+       next tile of the row reads as its pairs 0 to 5. Halves alternate
+       with the tile column's parity.
+   * - row carry
+     - 8 x 4096 words, one-port
+     - 32 of 2048 x 39
+     - Rows 32 to 39 of every tile, read back as rows 0 to 7 of the tile
+       below. Groups 0 to 3 hold values (40 bits), groups 4 to 7 also the
+       weight sums of the rows that are centers of the next rectangle
+       (64 bits).
 
-The row carry holds the last six rows of the previous tile row across the
-frame width (``6 x 4096`` words of two pixels with their weight sums, 1.57
-Mbit at 8192 pixels). A tile's rows 26 to 31 overwrite the words that its own
-replay has just read, so intake of those rows waits until the replay has
-finished. Each store is split into 8 row banks and 4 pair banks, so the three
-rows and three pixel pairs that one output pair needs are read in one cycle.
+Every macro has its own registered read and write enables, addresses and
+write data, so no net drives more than one macro group. A row carry group is
+read in rows 0 to 7 and written in rows 32 to 39 of a tile, so its read and
+write never meet in a cycle. Line buffer and threshold writes land 4 and 16
+cycles after their slot issues, well before any later slot reads the same
+word, since a row has at least nine slots.
 
-One tile is received while the previous rectangle is scanned, at one pair of
-output pixels per cycle. Scan reads are issued only while the 32-beat output
-FIFO has room for every read in flight, so the filter pipeline never stalls.
-A rectangle's scan takes ``width * height / 2`` cycles, which averages to the
-merge's 512 cycles per tile along a tile row.
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - issue
+     - slot counters, merge handshake, read requests
+   * - read
+     - per-macro read registers
+   * - return
+     - RAM data, input pair selected from the merge, the row carry or the
+       column carry
+   * - window
+     - 5 rows by 5 pairs of values, the center row's weight sums and
+       thresholds, and the accepted range ``u - (16 t + 15)`` to
+       ``u + 16 t + 15`` of the center
+   * - taps
+     - mirror selects, 24 range compares per lane, masked taps
+   * - sum
+     - three stages of adds to the tap sum, and the count
+   * - mean
+     - ``sum * R25[count]`` as four partial products over three stages
+   * - blend
+     - ``M - u`` and the strength, ``S * (M - u)``, rounding and clamp
+
+A neighbor is included when its value lies in the center's accepted range,
+which is the specification's test ``d <= t``. ``t`` is computed for each
+pixel that will be a center as it enters the window, from ``A * cv``,
+``var`` and ``H * var``, with a restoring square root that settles two bits
+a stage. ``t = -1`` for ``H = 0`` gives an empty range. Each multiply has its
+own stage and its operands are registers that load only with valid data.
+
+Emitting slots are issued only while the 16-entry output FIFO has room for
+every emitting slot in flight, so nothing after the issue stage stalls. The
+clock gate opens on the job start, while a tile header waits and while any
+stage holds work.
 
 Estimator ports
 ---------------
