@@ -80,55 +80,21 @@ module tcn_dn_store
   logic         [       TOP_ROWS-1:0] row_pending;
 
   for (genvar b = 0; b < LINES; b++) begin : g_lines
-    logic                           read;
-    logic                           write;
-    logic                           read_q;
-    logic                           write_q;
-    logic         [LINE_ADDR_W-1:0] read_address_q;
-    logic         [LINE_ADDR_W-1:0] write_address_q;
-    tcn_dn_pair_t                   write_data_q;
-
-    assign read = line_read_i && (read_row_i[0] == b[0]);
-    assign write = write_valid_i && write_slot_i.line_write
-                && (write_slot_i.row[LineSelectW-1:0] == LineSelectW'(b));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_q  <= 1'b0;
-        write_q <= 1'b0;
-      end else if (clear_i) begin
-        read_q  <= 1'b0;
-        write_q <= 1'b0;
-      end else begin
-        read_q  <= read;
-        write_q <= write;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (read) begin
-        read_address_q <= LINE_ADDR_W'(read_pair_i);
-      end
-      if (write) begin
-        write_address_q <= LINE_ADDR_W'(write_slot_i.pair);
-        write_data_q    <= write_data_i;
-      end
-    end
-
-    assign line_pending[b] = read_q || write_q;
-
-    tcn_sram_1r1w #(
+    tcn_dn_ram #(
         .DEPTH(LINE_DEPTH),
-        .WIDTH(PairW),
-        .MACRO(1'b1)
+        .WIDTH(PairW)
     ) u_line (
-        .clk_i  (clk_i),
-        .we_i   (write_q),
-        .waddr_i(write_address_q),
-        .wdata_i(write_data_q),
-        .re_i   (read_q),
-        .raddr_i(read_address_q),
-        .rdata_o(line_data[b])
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .clear_i(clear_i),
+        .read_i(line_read_i && (read_row_i[0] == b[0])),
+        .read_address_i(LINE_ADDR_W'(read_pair_i)),
+        .write_i        (write_valid_i && write_slot_i.line_write
+                         && (write_slot_i.row[LineSelectW-1:0] == LineSelectW'(b))),
+        .write_address_i(LINE_ADDR_W'(write_slot_i.pair)),
+        .write_data_i(write_data_i),
+        .read_data_o(line_data[b]),
+        .busy_o(line_pending[b])
     );
   end
 
@@ -143,54 +109,20 @@ module tcn_dn_store
   tcn_dn_thresholds_t [THRESHOLD_LINES-1:0] threshold_data;
 
   for (genvar a = 0; a < THRESHOLD_LINES; a++) begin : g_thresholds
-    logic                                 read;
-    logic                                 write;
-    logic                                 read_q;
-    logic                                 write_q;
-    logic               [LINE_ADDR_W-1:0] read_address_q;
-    logic               [LINE_ADDR_W-1:0] write_address_q;
-    tcn_dn_thresholds_t                   write_data_q;
-
-    assign read  = threshold_read_i && (read_row_i[ThresholdSelectW-1:0] == ThresholdSelectW'(a));
-    assign write = threshold_write_i && (threshold_row_i == ThresholdSelectW'(a));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_q  <= 1'b0;
-        write_q <= 1'b0;
-      end else if (clear_i) begin
-        read_q  <= 1'b0;
-        write_q <= 1'b0;
-      end else begin
-        read_q  <= read;
-        write_q <= write;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (read) begin
-        read_address_q <= LINE_ADDR_W'(read_pair_i);
-      end
-      if (write) begin
-        write_address_q <= LINE_ADDR_W'(threshold_pair_i);
-        write_data_q    <= threshold_data_i;
-      end
-    end
-
-    assign threshold_pending[a] = read_q || write_q;
-
-    tcn_sram_1r1w #(
+    tcn_dn_ram #(
         .DEPTH(LINE_DEPTH),
-        .WIDTH(ThresholdsW),
-        .MACRO(1'b1)
+        .WIDTH(ThresholdsW)
     ) u_threshold (
-        .clk_i  (clk_i),
-        .we_i   (write_q),
-        .waddr_i(write_address_q),
-        .wdata_i(write_data_q),
-        .re_i   (read_q),
-        .raddr_i(read_address_q),
-        .rdata_o(threshold_data[a])
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .clear_i(clear_i),
+        .read_i(threshold_read_i && (read_row_i[ThresholdSelectW-1:0] == ThresholdSelectW'(a))),
+        .read_address_i(LINE_ADDR_W'(read_pair_i)),
+        .write_i(threshold_write_i && (threshold_row_i == ThresholdSelectW'(a))),
+        .write_address_i(LINE_ADDR_W'(threshold_pair_i)),
+        .write_data_i(threshold_data_i),
+        .read_data_o(threshold_data[a]),
+        .busy_o(threshold_pending[a])
     );
   end
 
@@ -278,53 +210,25 @@ module tcn_dn_store
   assign row_carry_data_o = row_data[data_row_q[LineSelectW-1:0]];
 
   // column carry, one half per tile parity
-  logic                                   column_read_q;
-  logic                                   column_write_q;
-  logic                                   column_write;
-  logic         [COLUMN_CARRY_ADDR_W-1:0] column_read_address_q;
-  logic         [COLUMN_CARRY_ADDR_W-1:0] column_write_address_q;
-  tcn_dn_pair_t                           column_write_data_q;
+  logic column_pending;
 
-  assign column_write = write_valid_i && write_slot_i.column_write;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      column_read_q  <= 1'b0;
-      column_write_q <= 1'b0;
-    end else if (clear_i) begin
-      column_read_q  <= 1'b0;
-      column_write_q <= 1'b0;
-    end else begin
-      column_read_q  <= column_read_i;
-      column_write_q <= column_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (column_read_i) begin
-      column_read_address_q <= column_read_address_i;
-    end
-    if (column_write) begin
-      column_write_address_q <= write_slot_i.column_address;
-      column_write_data_q    <= write_data_i;
-    end
-  end
-
-  tcn_sram_1r1w #(
+  tcn_dn_ram #(
       .DEPTH(COLUMN_CARRY_DEPTH),
-      .WIDTH(PairW),
-      .MACRO(1'b1)
+      .WIDTH(PairW)
   ) u_columns (
-      .clk_i  (clk_i),
-      .we_i   (column_write_q),
-      .waddr_i(column_write_address_q),
-      .wdata_i(column_write_data_q),
-      .re_i   (column_read_q),
-      .raddr_i(column_read_address_q),
-      .rdata_o(column_carry_data_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .read_i         (column_read_i),
+      .read_address_i (column_read_address_i),
+      .write_i        (write_valid_i && write_slot_i.column_write),
+      .write_address_i(write_slot_i.column_address),
+      .write_data_i   (write_data_i),
+      .read_data_o    (column_carry_data_o),
+      .busy_o         (column_pending)
   );
 
   assign busy_o = any_read_q || (|line_pending) || (|threshold_pending) || (|row_pending)
-               || column_read_q || column_write_q;
+               || column_pending;
 
 endmodule
