@@ -44,16 +44,20 @@ Targets missed or not measured
        252 ps on 12 endpoints: a 40-bit frame-base add behind the stream's
        exposure index in ingress, and the merge's fallback-frame search.
        Both paths were restructured. The second run, with the denoiser,
-       fails by 4,224 ps on 30,414 endpoints, all in the denoiser. Its worst
-       path is a merge FIFO pointer that reaches the denoiser's row-carry
-       write data through 624 ps of logic and then one unbuffered gate
-       driving 192 register-file macros. The row carry's write data must be
-       registered and fanned out in the RTL before the next run.
+       failed by 4,224 ps on 30,414 endpoints, all in the denoiser, whose
+       row-carry write data drove 192 register-file macros from one gate.
+       The denoiser has since been rebuilt with registered requests per
+       macro. Synthesized alone with the same flow and constraints, it
+       meets the clock with 893 ps of worst setup slack on a bypass path
+       from input to output and 980 ps on register endpoints. The full
+       design has not been synthesized again.
    * - Size
      - The second synthesis gave 1.67 million standard cells and 281,000
-       flops, 126,000 of them in the denoiser and 88,000 in the merge.
-       Their banked window stores are flops by design, each bank being
-       under 4,096 bits, and should move to RAM macros. The job queue
+       flops, 126,000 of them in the denoiser and 88,000 in the merge. The
+       rebuilt denoiser alone synthesizes to 75,352 standard cells, 8,405
+       flops and 48 macros. The merge's banked window stores are still
+       flops, each bank being under 4,096 bits, and should move to RAM
+       macros. The job queue
        entries and two ingress FIFOs are flop arrays above the flow's
        4,096-bit memory limit, which ``syn/config.mk`` raises to 8,192 bits.
    * - Idle gap at most 10% of active dynamic power
@@ -101,9 +105,16 @@ Weaknesses
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.
    * - Denoiser rate
-     - A last-column rectangle up to 40 pixels wide takes up to 640 cycles
-       against the merge's 512 per tile for two frames, so the merge may
-       stall briefly. No top-level rate case runs with the denoiser on.
+     - An interior tile streams 40 rows of 22 pairs, 880 cycles, against
+       512 for the merge of a two-frame tile, so two-frame jobs run at the
+       denoiser's rate. Copies of the 1024 x 768 rate case with the
+       denoiser on gave 2.345 input pixels per cycle for two frames and
+       2.661 for four, but no committed rate case runs with the denoiser.
+   * - Denoiser row carry
+     - The row carry holds 1.7 Mbit in 32 macros of 2048 x 39, where 22
+       would hold it. The one-port macros have no write mask, so each of
+       the eight rows has its own macros, and a 40-bit row word takes two
+       39-bit macro columns.
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.
