@@ -248,7 +248,7 @@ module tcn_denoise
     );
   end
 
-  // output buffering; slots that emit issue only against free space
+  // output buffering, with emitting slots issued only against free space
   logic         [OutCountW-1:0] in_flight_q;
   logic         [OutCountW-1:0] out_count;
   logic                         out_push;

@@ -198,7 +198,7 @@ module tcn_dn_filter
     end
   end
 
-  // rounded step and clamp; adding 128 before the floor shift carries bit 7 into the sum
+  // rounded step and clamp, where adding 128 before the floor shift equals adding bit 7 after it
   logic signed [ResultW-1:0] result;
   logic        [  OUT_W-1:0] value_q;
 

@@ -2,8 +2,8 @@ package tcn_dn_pkg;
 
   import tcn_pkg::*;
 
-  // local frame of one rectangle: row 0 is frame row 32k-8, pair 0 holds frame columns 32j-12
-  // and 32j-11
+  // row 0 of a rectangle's local frame is frame row 32k-8, and its pair 0 holds frame columns
+  // 32j-12 and 32j-11
   localparam int unsigned LANES = 2;
   localparam int unsigned TAPS = 5;
   localparam int unsigned NEIGHBORS = TAPS * TAPS - 1;
@@ -63,8 +63,8 @@ package tcn_dn_pkg;
     tcn_dn_edge_t right;
   } tcn_dn_edges_t;
 
-  // one slot of the stream: the input pair (row, pair) enters and the center two pairs left and
-  // four rows up is complete
+  // in each slot the input pair (row, pair) enters the window, and the center two pairs left
+  // and four rows up is complete
   typedef struct packed {
     logic [ROW_W-1:0]               row;
     logic [PAIR_W-1:0]              pair;

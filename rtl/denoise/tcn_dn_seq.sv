@@ -214,7 +214,7 @@ module tcn_dn_seq
     slot.edges.right.distance = 2'(geometry_q.pair_last - pair_q);
   end
 
-  // flow: a merge slot waits for its pixel and an emitting slot for output space
+  // a merge slot waits for its pixel and an emitting slot for output space
   logic needs_pixel;
 
   assign needs_pixel = (slot.source == SOURCE_MERGE);

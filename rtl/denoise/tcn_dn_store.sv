@@ -16,8 +16,9 @@ module tcn_dn_store
     input logic [   ROW_CARRY_ADDR_W-1:0] row_read_address_i,
     input logic [COLUMN_CARRY_ADDR_W-1:0] column_read_address_i,
 
-    // input pair of a slot, two cycles after its reads return; only the write fields are used
+    // input pair of a slot, two cycles after its reads return
     input logic         write_valid_i,
+    // only the write fields of the slot are used
     // verilator lint_off UNUSEDSIGNAL
     input tcn_dn_slot_t write_slot_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -73,7 +74,7 @@ module tcn_dn_store
     end
   end
 
-  // line buffers, one input row each; a slot reads the four of its row's parity
+  // line buffers, one input row each, read four at a time by row parity
   tcn_dn_pair_t [          LINES-1:0] line_data;
   logic         [          LINES-1:0] line_pending;
   logic         [THRESHOLD_LINES-1:0] threshold_pending;
@@ -128,7 +129,7 @@ module tcn_dn_store
 
   assign threshold_data_o = threshold_data[data_row_q[ThresholdSelectW-1:0]];
 
-  // row carry, one group of one-port macros per row; weight sums only for rows that are centers
+  // row carry, one macro group per row, with weight sums only in rows that are centers
   tcn_dn_pair_t [TOP_ROWS-1:0] row_data;
 
   for (genvar g = 0; g < TOP_ROWS; g++) begin : g_row_carry

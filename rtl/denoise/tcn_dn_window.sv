@@ -104,7 +104,7 @@ module tcn_dn_window
     endcase
   end
 
-  // mirror selects: a tap past a frame edge reads its mirror image inside the window
+  // a tap past a frame edge reads its mirror image inside the window
   function automatic logic [SelectW-1:0] row_source(int row, tcn_dn_edge_t top,
                                                     tcn_dn_edge_t bottom);
     int distance;
@@ -148,8 +148,8 @@ module tcn_dn_window
     end
   end
 
-  // register window, five rows two apart by five pairs; the center row keeps its weight sums
-  // and thresholds
+  // register window of five rows two apart by five pairs, whose center row also keeps weight
+  // sums and thresholds
   tcn_dn_values_t     [       TAPS-1:0][   TAPS-1:0]             values_q;
   logic               [      LANES-1:0][ WSUM_W-1:0]             input_wsum_q;
   logic               [  Newest:Center][  LANES-1:0][WSUM_W-1:0] center_wsum_q;
