@@ -124,8 +124,8 @@ Spatial denoiser
 
 The denoiser streams over the input of one rectangle at one pixel pair per
 cycle and emits filtered pairs in the rectangle's raster order. Each cycle is
-a slot: one input pair enters a register window and, once the window is
-complete, the center two pairs to the left and four rows up leaves for the
+a slot, in which one input pair enters a register window and, once the window
+is complete, the center two pairs to the left and four rows up leaves for the
 filter. Positions are local to the rectangle. Local row 0 is frame row
 ``32 k - 8`` and local pair 0 holds frame columns ``32 j - 12`` and
 ``32 j - 11``, so a full interior tile streams 40 rows of 22 pairs.
