@@ -47,10 +47,11 @@ Targets missed or not measured
        failed by 4,224 ps on 30,414 endpoints, all in the denoiser, whose
        row-carry write data drove 192 register-file macros from one gate.
        The denoiser has since been rebuilt with registered requests per
-       macro. Synthesized alone with the same flow and constraints, it
-       meets the clock with 892 ps of worst setup slack on a bypass path
-       from input to output and 960 ps on register endpoints. The full
-       design has not been synthesized again.
+       macro. Synthesized alone, with the flow configuration and
+       constraints retargeted to ``tcn_denoise`` outside the repository,
+       it meets the clock with 892 ps of worst setup slack on a bypass
+       path from input to output and 960 ps on register endpoints. The
+       full design has not been synthesized again.
    * - Size
      - The second synthesis gave 1.67 million standard cells and 281,000
        flops, 126,000 of them in the denoiser and 88,000 in the merge. The
