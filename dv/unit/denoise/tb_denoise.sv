@@ -3,7 +3,7 @@ module tb_denoise;
 
   timeunit 1ns; timeprecision 100ps;
 
-  localparam int unsigned MaxWidth = 320;
+  localparam int unsigned MaxWidth = MAX_WIDTH;
   localparam int unsigned MaxHeight = 160;
   localparam int unsigned OutMax = (1 << OUT_W) - 1;
 
@@ -161,7 +161,7 @@ module tb_denoise;
     int unsigned level = $urandom(seed);
     for (int y = 0; y < int'(height); y++) begin
       for (int x = 0; x < int'(width); x++) begin
-        int base = (x * 3000 + y * 1700) + ((x > int'(width / 2)) ? 200000 : 0);
+        int base = ((x % 256) * 2000 + y * 1700) + ((x > int'(width / 2)) ? 200000 : 0);
         int noise = int'($urandom_range(0, 8000)) - 4000;
         int v = base + noise + int'(level % 5000);
         if (lines && (feature(x, width, 8) || feature(y, height, 4))) begin
@@ -377,12 +377,19 @@ module tb_denoise;
   int unsigned job_cycles;
 
   task automatic run_job(int unsigned job_width, int unsigned job_height, bit denoise,
-                         int unsigned bayer, int unsigned seed, bit lines);
+                         int unsigned bayer, int unsigned seed, bit lines, bit filter = 1'b0);
     tcn_desc_t desc;
     width  = job_width;
     height = job_height;
     make_frame(seed, lines);
     desc = make_desc(denoise, bayer);
+    if (filter) begin
+      desc.denoise_h = 8'd40;
+      for (int c = 0; c < CHANNELS; c++) begin
+        desc.frame[desc.ref_index].noise_a[c] = NOISE_W'(300 * (c + 1));
+        desc.frame[desc.ref_index].noise_b[c] = NOISE_W'(1500 * (c + 1));
+      end
+    end
     if (denoise) reference(desc);
     @(negedge clk);
     job = '0;
@@ -511,6 +518,11 @@ module tb_denoise;
     run_job(66, 66, 1'b1, 1, 10, 1'b1);
     run_job(64, 64, 1'b0, 2, 11, 1'b0);
     run_job(98, 70, 1'b1, 2, 12, 1'b1);
+
+    // the full row carry depth
+    in_gap  = 5;
+    out_gap = 5;
+    run_job(MAX_WIDTH, 66, 1'b1, 3, 13, 1'b1, 1'b1);
 
     $display("%0d of %0d neighbor taps refused, %0d of the expected pixels changed", excluded,
              taps_seen, changed);
