@@ -113,9 +113,9 @@ Weaknesses
        2.661 for four, but no committed rate case runs with the denoiser.
    * - Denoiser row carry
      - The row carry holds 1.7 Mbit in 32 macros of 2048 x 39, where 22
-       would hold it. The one-port macros have no write mask, so each of
-       the eight rows has its own macros, and a 40-bit row word takes two
-       39-bit macro columns.
+       would hold it. The one-port macros have no write mask, so every row
+       and lane has its own array, and rows 0 to 3 use only 20 bits of
+       each 39-bit word.
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.

@@ -189,12 +189,12 @@ Stores
        next tile of the row reads as its pairs 0 to 5. Halves alternate
        with the tile column's parity.
    * - row carry
-     - 8 x 4096 words, one-port
+     - 8 rows x 2 lanes x 4096 words, one-port
      - 32 of 2048 x 39
      - Rows 32 to 39 of every tile, read back as rows 0 to 7 of the tile
-       below. Groups 0 to 3 hold values (40 bits), groups 4 to 7 also the
-       weight sums of the rows that are centers of the next rectangle
-       (64 bits).
+       below. Rows 0 to 3 hold values (20 bits), and rows 4 to 7, which
+       are centers of the next rectangle, also their weight sums (32
+       bits).
 
 Every macro has its own registered read and write enables, addresses and
 write data, so no net drives more than one macro group. A row carry group is

@@ -40,7 +40,6 @@ module tcn_dn_store
 
   localparam int unsigned LineSelectW = $clog2(LINES);
   localparam int unsigned ThresholdSelectW = $clog2(THRESHOLD_LINES);
-  localparam int unsigned ValuesW = $bits(tcn_dn_values_t);
   localparam int unsigned PairW = $bits(tcn_dn_pair_t);
   localparam int unsigned ThresholdsW = $bits(tcn_dn_thresholds_t);
 
@@ -134,15 +133,12 @@ module tcn_dn_store
 
   for (genvar g = 0; g < TOP_ROWS; g++) begin : g_row_carry
     localparam bit Centers = (g >= TOP_ROWS - SHIFT_ROWS);
-    localparam int unsigned GroupW = Centers ? PairW : ValuesW;
 
     logic                        read;
     logic                        write;
     logic                        request_q;
     logic                        write_q;
     logic [ROW_CARRY_ADDR_W-1:0] address_q;
-    logic [          GroupW-1:0] write_data_q;
-    logic [          GroupW-1:0] read_data;
 
     assign read = row_read_i && (read_row_i[LineSelectW-1:0] == LineSelectW'(g));
     assign write = write_valid_i && write_slot_i.row_write
@@ -169,43 +165,47 @@ module tcn_dn_store
       end
     end
 
-    if (Centers) begin : g_pair
-      always_ff @(posedge clk_i) begin
-        if (write) begin
-          write_data_q <= write_data_i;
-        end
-      end
+    // one array per lane keeps each word within a 39-bit macro
+    for (genvar l = 0; l < LANES; l++) begin : g_lanes
+      localparam int unsigned LaneW = Centers ? $bits(tcn_dn_px_t) : OUT_W;
 
-      assign row_data[g] = read_data;
-    end else begin : g_values
-      always_ff @(posedge clk_i) begin
-        if (write) begin
-          for (int l = 0; l < LANES; l++) begin
-            write_data_q[l*OUT_W+:OUT_W] <= write_data_i[l].value;
+      logic [LaneW-1:0] write_data_q;
+      logic [LaneW-1:0] read_data;
+
+      if (Centers) begin : g_pixel
+        always_ff @(posedge clk_i) begin
+          if (write) begin
+            write_data_q <= write_data_i[l];
           end
         end
-      end
 
-      for (genvar l = 0; l < LANES; l++) begin : g_lanes
-        assign row_data[g][l].value = read_data[l*OUT_W+:OUT_W];
+        assign row_data[g][l] = read_data;
+      end else begin : g_value
+        always_ff @(posedge clk_i) begin
+          if (write) begin
+            write_data_q <= write_data_i[l].value;
+          end
+        end
+
+        assign row_data[g][l].value = read_data;
         assign row_data[g][l].wsum  = '0;
       end
+
+      tcn_sram_1p #(
+          .DEPTH(ROW_CARRY_DEPTH),
+          .WIDTH(LaneW),
+          .MACRO(1'b1)
+      ) u_rows (
+          .clk_i  (clk_i),
+          .req_i  (request_q),
+          .we_i   (write_q),
+          .addr_i (address_q),
+          .wdata_i(write_data_q),
+          .rdata_o(read_data)
+      );
     end
 
     assign row_pending[g] = request_q;
-
-    tcn_sram_1p #(
-        .DEPTH(ROW_CARRY_DEPTH),
-        .WIDTH(GroupW),
-        .MACRO(1'b1)
-    ) u_rows (
-        .clk_i  (clk_i),
-        .req_i  (request_q),
-        .we_i   (write_q),
-        .addr_i (address_q),
-        .wdata_i(write_data_q),
-        .rdata_o(read_data)
-    );
   end
 
   assign row_carry_data_o = row_data[data_row_q[LineSelectW-1:0]];
