@@ -158,6 +158,15 @@ module tcn_dn_window
   logic               [      LANES-1:0][BOUND_W-1:0]             lower_q;
   logic               [      LANES-1:0][BOUND_W-1:0]             upper_q;
 
+  // accepted range u - (16 t + 15) to u + 16 t + 15 of the next center, empty for t = -1
+  logic               [      LANES-1:0][BOUND_W-1:0]             next_center;
+  logic               [      LANES-1:0][BOUND_W-1:0]             reach;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_range
+    assign next_center[l] = BOUND_W'(values_q[Center][Center+1][l]);
+    assign reach[l]       = BOUND_W'($signed({threshold_q[Center+1][l], 4'hf}));
+  end
+
   always_ff @(posedge clk_i) begin
     if (data_valid_q) begin
       for (int i = 0; i < TAPS; i++) begin
@@ -183,18 +192,9 @@ module tcn_dn_window
         threshold_q[p] <= threshold_q[p+1];
       end
 
-      // accepted range u - (16 t + 15) to u + 16 t + 15, empty for t = -1
       for (int l = 0; l < LANES; l++) begin
-        lower_q[l] <= $signed(
-            {2'b00, values_q[Center][Center+1][l]}
-        ) - BOUND_W'($signed(
-            {threshold_q[Center+1][l], 4'hf}
-        ));
-        upper_q[l] <= $signed(
-            {2'b00, values_q[Center][Center+1][l]}
-        ) + BOUND_W'($signed(
-            {threshold_q[Center+1][l], 4'hf}
-        ));
+        lower_q[l] <= next_center[l] - reach[l];
+        upper_q[l] <= next_center[l] + reach[l];
       end
     end
   end
