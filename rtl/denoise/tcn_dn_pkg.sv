@@ -75,6 +75,7 @@ package tcn_dn_pkg;
     logic                           row_write;
     logic [ROW_CARRY_ADDR_W-1:0]    row_address;
     logic                           center_next;
+    logic                           window;
     logic                           emit;
     logic                           last;
     tcn_dn_edges_t                  edges;

@@ -199,6 +199,7 @@ module tcn_dn_seq
                   && (pair_q >= PAIR_W'(LEFT_PAIRS));
     slot.row_address = geometry_q.column_base + ROW_CARRY_ADDR_W'(pair_q);
     slot.center_next = input_slot && center_row && center_pair;
+    slot.window = emit_row;
     slot.emit = emit_row && emit_pair;
     slot.last = slot.emit && (row_q == geometry_q.emit_row_last)
              && (pair_q == geometry_q.emit_pair_last);

@@ -149,40 +149,65 @@ module tcn_dn_window
   end
 
   // register window of five rows two apart by five pairs, whose center row also keeps weight
-  // sums and thresholds
-  tcn_dn_values_t     [       TAPS-1:0][   TAPS-1:0]             values_q;
-  logic               [      LANES-1:0][ WSUM_W-1:0]             input_wsum_q;
+  // sums and thresholds, and whose newest input-row pair is the slot's input pair
+  tcn_dn_values_t     [       TAPS-1:0][ Newest-1:0]             values_q;
+  tcn_dn_values_t     [     Newest-1:0]                          line_q;
+  tcn_dn_pair_t                                                  input_q;
+  tcn_dn_values_t     [       TAPS-1:0][   TAPS-1:0]             window;
   logic               [  Newest:Center][  LANES-1:0][WSUM_W-1:0] center_wsum_q;
   tcn_dn_thresholds_t [Newest:Center+1]                          threshold_q;
   // elements of a packed array are unsigned, so each is read through $signed
   logic               [      LANES-1:0][BOUND_W-1:0]             lower_q;
   logic               [      LANES-1:0][BOUND_W-1:0]             upper_q;
 
+  for (genvar i = 0; i < TAPS; i++) begin : g_rows
+    for (genvar p = 0; p < TAPS; p++) begin : g_pairs
+      if (p < Newest) begin : g_held
+        assign window[i][p] = values_q[i][p];
+      end else if (i < Newest) begin : g_line
+        assign window[i][p] = line_q[i];
+      end else begin : g_input
+        for (genvar l = 0; l < LANES; l++) begin : g_lanes
+          assign window[i][p][l] = input_q[l].value;
+        end
+      end
+    end
+  end
+
   // accepted range u - (16 t + 15) to u + 16 t + 15 of the next center, empty for t = -1
-  logic               [      LANES-1:0][BOUND_W-1:0]             next_center;
-  logic               [      LANES-1:0][BOUND_W-1:0]             reach;
+  logic [LANES-1:0][BOUND_W-1:0] next_center;
+  logic [LANES-1:0][BOUND_W-1:0] reach;
 
   for (genvar l = 0; l < LANES; l++) begin : g_range
-    assign next_center[l] = BOUND_W'(values_q[Center][Center+1][l]);
+    assign next_center[l] = BOUND_W'(window[Center][Center+1][l]);
     assign reach[l]       = BOUND_W'($signed({threshold_q[Center+1][l], 4'hf}));
   end
 
+  // the input pair loads in every slot, the rest of the window only in rows that emit
+  logic window_shift;
+
+  assign window_shift = data_valid_q && data_slot_q.window;
+
   always_ff @(posedge clk_i) begin
     if (data_valid_q) begin
+      input_q <= input_pair;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_shift) begin
       for (int i = 0; i < TAPS; i++) begin
         for (int p = 0; p < Newest; p++) begin
-          values_q[i][p] <= values_q[i][p+1];
+          values_q[i][p] <= window[i][p+1];
         end
       end
       for (int i = 0; i < Newest; i++) begin
         for (int l = 0; l < LANES; l++) begin
-          values_q[i][Newest][l] <= line_data_i[i][l].value;
+          line_q[i][l] <= line_data_i[i][l].value;
         end
       end
       for (int l = 0; l < LANES; l++) begin
-        values_q[Newest][Newest][l] <= input_pair[l].value;
-        input_wsum_q[l]             <= input_pair[l].wsum;
-        center_wsum_q[Newest][l]    <= line_data_i[Center][l].wsum;
+        center_wsum_q[Newest][l] <= line_data_i[Center][l].wsum;
       end
       for (int p = Center; p < Newest; p++) begin
         center_wsum_q[p] <= center_wsum_q[p+1];
@@ -191,7 +216,6 @@ module tcn_dn_window
       for (int p = Center + 1; p < Newest; p++) begin
         threshold_q[p] <= threshold_q[p+1];
       end
-
       for (int l = 0; l < LANES; l++) begin
         lower_q[l] <= next_center[l] - reach[l];
         upper_q[l] <= next_center[l] + reach[l];
@@ -202,10 +226,7 @@ module tcn_dn_window
   assign column_valid_o = column_valid_q;
   assign column_slot_o  = column_slot_q;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_input
-    assign column_input_o[l].value = values_q[Newest][Newest][l];
-    assign column_input_o[l].wsum  = input_wsum_q[l];
-  end
+  assign column_input_o = input_q;
 
   // taps with their mirrors, and the neighbor tests
   logic [LANES-1:0][NEIGHBORS-1:0][OUT_W-1:0] taps;
@@ -218,7 +239,7 @@ module tcn_dn_window
       for (int i = 0; i < TAPS; i++) begin
         for (int p = 0; p < TAPS; p++) begin
           if (i != Center || p != Center) begin
-            taps[l][n] = values_q[row_source_q[i]][column_source_q[l][p]][l];
+            taps[l][n] = window[row_source_q[i]][column_source_q[l][p]][l];
             included[l][n] = ($signed({2'b00, taps[l][n]}) >= $signed(lower_q[l])) &&
                 ($signed({2'b00, taps[l][n]}) <= $signed(upper_q[l]));
             n++;
@@ -255,7 +276,7 @@ module tcn_dn_window
           taps_q[l][n] <= included[l][n] ? taps[l][n] : '0;
         end
         included_q[l] <= included[l];
-        center_q[l] <= values_q[Center][Center][l];
+        center_q[l] <= window[Center][Center][l];
         strength_index_q[l] <= (center_wsum_q[Center][l] >> StrengthShift) >= WSUM_W'(STRENGTHS)
                              ? STRENGTH_INDEX_W'(STRENGTHS - 1)
                              : STRENGTH_INDEX_W'(center_wsum_q[Center][l] >> StrengthShift);
