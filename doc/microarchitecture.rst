@@ -241,8 +241,10 @@ own stage and its operands are registers that load only with valid data.
 
 Emitting slots are issued only while the 16-entry output FIFO has room for
 every emitting slot in flight, so nothing after the issue stage stalls. The
-clock gate opens on the job start, while a tile header waits and while any
-stage holds work.
+window shifts only in rows that emit, while the input pair loads in every
+slot for the line buffers, the carries and the thresholds. The line buffers
+and thresholds are read only in rows that emit. The clock gate opens on the
+job start, while a tile header waits and while any stage holds work.
 
 Estimator ports
 ---------------
