@@ -49,13 +49,14 @@ Targets missed or not measured
        The denoiser has since been rebuilt with registered requests per
        macro. Synthesized alone, with the flow configuration and
        constraints retargeted to ``tcn_denoise`` outside the repository,
-       it meets the clock with 850 ps of worst setup slack on a bypass
-       path from input to output and 984 ps on register endpoints. The
-       full design has not been synthesized again.
+       it meets the clock with 890 ps of worst setup slack on a bypass
+       path from input to output, 1,015 ps on registers loaded from its
+       inputs and 1,158 ps between its own registers (a 16 x 16 multiply
+       stage). The full design has not been synthesized again.
    * - Size
      - The second synthesis gave 1.67 million standard cells and 281,000
        flops, 126,000 of them in the denoiser and 88,000 in the merge. The
-       rebuilt denoiser alone synthesizes to 75,567 standard cells, 8,413
+       rebuilt denoiser alone synthesizes to 75,618 standard cells, 8,415
        flops and 48 macros. The merge's banked window stores are still
        flops, each bank being under 4,096 bits, and should move to RAM
        macros. The job queue
