@@ -39,19 +39,22 @@ Targets missed or not measured
        252 ps on 12 endpoints: a 40-bit frame-base add behind the stream's
        exposure index in ingress, and the merge's fallback-frame search.
        Both paths were restructured. The second run, with the denoiser,
-       fails by 4,224 ps on 30,414 endpoints, all in the denoiser. Its worst
-       path is a merge FIFO pointer that reaches the denoiser's row-carry
-       write data through 624 ps of logic and then one unbuffered gate
-       driving 192 register-file macros. The row carry's write data must be
-       registered and fanned out in the RTL before the next run.
+       failed by 4,224 ps on 30,414 endpoints, all in the denoiser, whose
+       row-carry write data drove 192 register-file macros from one gate.
+       The denoiser has since been rebuilt with registered requests per
+       macro. Synthesized alone, with the flow configuration and
+       constraints retargeted to ``tcn_denoise`` outside the repository,
+       it meets the clock with 890 ps of worst setup slack. The full design
+       has not been synthesized again.
    * - Size
      - The second synthesis gave 1.67 million standard cells and 281,000
        flops, 126,000 of them in the denoiser and 88,000 in the merge.
-       Their banked window stores are flops by design, each bank being
-       under 4,096 bits, and should move to RAM macros. No inferred memory
-       is above the flow's default limit of 4,096 bits (checked with
-       Yosys after ``proc`` and ``memory_collect``), but the synthesis has
-       not been rerun since.
+       Both units have since moved their stores into RAM macros. Alone,
+       the denoiser synthesizes to 75,618 standard cells, 8,415 flops and
+       48 macros, and the merge to 124,719 cells, 15,144 flops and 42
+       macros. No inferred memory is above the flow's default limit of
+       4,096 bits (checked with Yosys after ``proc`` and
+       ``memory_collect``). The full design has not been synthesized again.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
    * - AXI bytes at most 1.12 of ideal
