@@ -58,9 +58,10 @@ UNIT_TESTS = {
 }
 
 
-def candidate_lines(unit):
+def candidate_lines(unit, source=None):
     lines = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", unit, "*.sv"))):
+    pattern = source if source else os.path.join("rtl", unit, "*.sv")
+    for path in sorted(glob.glob(os.path.join(ROOT, pattern))):
         rel = os.path.relpath(path, ROOT)
         in_block_comment = False
         for number, text in enumerate(open(path), start=1):
@@ -126,8 +127,11 @@ def draw(args):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
-    for unit in args.units:
-        pool = [c for c in candidate_lines(unit) if (c[0], c[1]) not in taken]
+    # a unit, or one file of a unit given by its path
+    for target in args.units:
+        source = target if target.endswith(".sv") else None
+        unit = source.split("/")[1] if source else target
+        pool = [c for c in candidate_lines(unit, source) if (c[0], c[1]) not in taken]
         control = shuf([c for c in pool if c[3] == "control"], args.seed + next_id)
         data = shuf([c for c in pool if c[3] == "data"], args.seed + next_id + 1)
         picked = []
