@@ -49,9 +49,13 @@ RTL.
        takes the fallback, saturated regions, a flat tile with a margin,
        alignment off, random backpressure, and a flush in mid-job.
    * - ``unit/denoise``
-     - Denoised rectangles against a behavioural filter for eight jobs with
-       2- and 6-pixel last tiles, random gaps on both sides, bypassed jobs
-       and a flush in mid-job.
+     - Denoised rectangles against a behavioural 5x5 filter written from
+       the specification. Lines 3 and 4 pixels from tile, rectangle and
+       frame edges, every Bayer phase with its own noise per channel, 2-pixel
+       last tile columns and short last tile rows, an 8192-pixel-wide job
+       that fills the row carry, back-to-back jobs of different widths, two
+       flushes inside a rectangle, bypassed jobs, and random backpressure on
+       both sides.
    * - ``unit/lib``
      - The ASAP7 RAM wrappers over behavioural macro models, for shapes that
        land on every macro, several rows and columns of macros, and flops,
