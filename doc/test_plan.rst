@@ -120,6 +120,10 @@ every byte written with the model's memory image.
      - A non-monotonic random curve with steep ends and an identity-like
        curve, 2-pixel last tiles with partly strobed 16-bit rows, junk in
        the unlisted bank bits, and a job without the curve after them.
+   * - ``curve_abort``
+     - An abort while a curve job is being written under write
+       backpressure, then a second curve job that must carry nothing left
+       in the curve pipeline.
    * - ``curve_banks``
      - Two queued jobs on different banks: the idle bank rewritten between
        the pushes, writes to a busy bank and beyond 129 words refused with
@@ -286,9 +290,10 @@ payload stability, one response per burst, no ID reused while outstanding,
 W beats equal to ``AWLEN + 1``, no 4 KB crossing, no response for an ID that
 is not outstanding, AXI-Stream and APB handshakes, FIFO and queue bounds,
 weights within 0 to 256, shadow registers changing only at a stage
-start, no clock-gated register bank of the job controller changing while
-its gate is closed, no curve bank written while a queued job uses it, and a
-curve pipeline that stays empty in jobs without the curve.
+start, no clock-gated register bank of the job controller or the curve
+changing while its gate is closed, no curve bank written while a queued job
+uses it, a curve pipeline that stays empty in jobs without the curve, and a
+denoiser that finds exactly one threshold for each pair it emits.
 
 Two more checkers at the top run in every case. The order checker keeps the
 descriptors pushed at the APB port and requires the job started by the merge

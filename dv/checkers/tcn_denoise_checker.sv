@@ -211,3 +211,51 @@ bind tcn_denoise tcn_denoise_checker u_checker (
       in_flight_q
     }))
 );
+
+module tcn_dn_seq_checker
+  import tcn_dn_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         clear_i,
+    input logic         issue_i,
+    input tcn_dn_slot_t slot_i
+);
+
+  localparam int unsigned CountW = 16;
+
+  // every emitted pair is a center whose threshold was found exactly once in its rectangle
+  logic [CountW-1:0] centers_q;
+  logic [CountW-1:0] emits_q;
+  logic [CountW-1:0] centers_next;
+  logic [CountW-1:0] emits_next;
+
+  assign centers_next = centers_q + CountW'(issue_i && slot_i.center_next);
+  assign emits_next   = emits_q + CountW'(issue_i && slot_i.emit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centers_q <= '0;
+      emits_q   <= '0;
+    end else if (clear_i || (issue_i && slot_i.last)) begin
+      centers_q <= '0;
+      emits_q   <= '0;
+    end else if (issue_i) begin
+      centers_q <= centers_next;
+      emits_q   <= emits_next;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   issue_i && slot_i.last |-> centers_next == emits_next)
+  else $error("rectangle found %0d thresholds for %0d emitted pairs", centers_next, emits_next);
+
+endmodule
+
+bind tcn_dn_seq tcn_dn_seq_checker u_seq_checker (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(clear_i),
+    .issue_i(issue_o),
+    .slot_i (slot_o)
+);
