@@ -31,21 +31,29 @@ The RTL is hand-written SystemVerilog for one clock near 384 MHz on ASAP7.
   fault handling with padding and a line timeout, isolated-defect
   replacement, black level with a pedestal, 12-bit packing, and the
   three-level gray pyramid in the same pass.
-- Coarse-to-fine motion estimation on the pyramid with a 16-lane SAD array,
-  mean-difference comparison that ignores clipped pixels, and a noise margin
-  that keeps flat tiles on one vector.
+- Coarse-to-fine motion estimation on the pyramid with a 16-lane SAD array.
+  Each G2 block is searched around its own G3 vector and those of the two
+  nearest G3 blocks, so a periodic texture cannot lock the search on an
+  alias. Candidates are compared by mean difference without clipped pixels,
+  and a noise margin keeps flat tiles on one vector.
 - Tile fetch with sixteen outstanding read IDs, a reorder buffer,
   same-color edge replication and beat-granular row reuse.
 - The merge with exposure scaling, the 3x3 same-color difference, the
   noise-model weight, clip rules, a double-buffered accumulator and a
-  correctly rounded normalizer.
+  correctly rounded normalizer. Its windows sit in six row banks of
+  register-file macros.
 - A 5x5 same-color edge-preserving denoiser whose strength falls as the
-  merged weight rises, working across tile borders.
+  merged weight rises. It streams each output rectangle from line buffers,
+  a column carry and an 8-row carry in RAM macros, so it filters across
+  tile borders without a tile-sized store.
 - A 257-point output curve in two banks, 20-bit or 14-bit output, and
   per-tile statistics records over a write master with sixteen outstanding
   IDs.
 - Error capture for SLVERR and DECERR, abort, and a halt that drains every
   outstanding burst before the interrupt.
+- A clock gate on every unit, and on each register bank of the job
+  controller and each curve bank, opened only while it has work or is
+  written.
 
 What is missing or short of its target is listed in
 [known issues](doc/known_issues.rst).
