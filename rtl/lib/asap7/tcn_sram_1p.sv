@@ -66,8 +66,17 @@ module tcn_sram_1p #(
 
     for (genvar r = 0; r < Rows; r++) begin : g_rows
       logic row_enable;
+      logic row_clk;
 
       assign row_enable = req_i && (row == RowW'(r));
+
+      // the macros draw power on every clock edge, enabled or not
+      tcn_clock_gate u_row_gate (
+          .clk_i    (clk_i),
+          .en_i     (row_enable),
+          .test_en_i(1'b0),
+          .clk_o    (row_clk)
+      );
 
       for (genvar c = 0; c < Cols; c++) begin : g_cols
         logic [MacroWidth-1:0] wd;
@@ -79,7 +88,7 @@ module tcn_sram_1p #(
         case (Macro)
           0: begin : g_2048x39
             fakeram7_2048x39 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -89,7 +98,7 @@ module tcn_sram_1p #(
           end
           1: begin : g_256x256
             fakeram7_256x256 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -99,7 +108,7 @@ module tcn_sram_1p #(
           end
           2: begin : g_64x256
             fakeram7_64x256 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -109,7 +118,7 @@ module tcn_sram_1p #(
           end
           3: begin : g_256x32
             fakeram7_256x32 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -119,7 +128,7 @@ module tcn_sram_1p #(
           end
           4: begin : g_256x34
             fakeram7_256x34 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -129,7 +138,7 @@ module tcn_sram_1p #(
           end
           5: begin : g_128x64
             fakeram7_128x64 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -139,7 +148,7 @@ module tcn_sram_1p #(
           end
           6: begin : g_64x21
             fakeram7_64x21 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -149,7 +158,7 @@ module tcn_sram_1p #(
           end
           7: begin : g_64x25
             fakeram7_64x25 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -159,7 +168,7 @@ module tcn_sram_1p #(
           end
           8: begin : g_64x28
             fakeram7_64x28 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -169,7 +178,7 @@ module tcn_sram_1p #(
           end
           9: begin : g_256x128
             fakeram_256x128 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -179,7 +188,7 @@ module tcn_sram_1p #(
           end
           10: begin : g_256x64
             fakeram_256x64 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),
@@ -190,7 +199,7 @@ module tcn_sram_1p #(
           default:
           begin : g_512x8
             fakeram_512x8 u_ram (
-                .clk    (clk_i),
+                .clk    (row_clk),
                 .ce_in  (row_enable),
                 .we_in  (we_i),
                 .addr_in(macro_addr),

@@ -78,9 +78,26 @@ module tcn_sram_1r1w #(
     for (genvar r = 0; r < Rows; r++) begin : g_rows
       logic write_enable;
       logic read_enable;
+      logic write_clk;
+      logic read_clk;
 
       assign write_enable = we_i && (write_row == RowW'(r));
       assign read_enable  = re_i && (read_row == RowW'(r));
+
+      // the macros draw power on every clock edge, enabled or not
+      tcn_clock_gate u_write_gate (
+          .clk_i    (clk_i),
+          .en_i     (write_enable),
+          .test_en_i(1'b0),
+          .clk_o    (write_clk)
+      );
+
+      tcn_clock_gate u_read_gate (
+          .clk_i    (clk_i),
+          .en_i     (read_enable),
+          .test_en_i(1'b0),
+          .clk_o    (read_clk)
+      );
 
       for (genvar c = 0; c < Cols; c++) begin : g_cols
         logic [MacroWidth-1:0] wd;
@@ -92,12 +109,12 @@ module tcn_sram_1r1w #(
         case (Macro)
           12: begin : g_128x64
             fakeregfile_128x64 u_ram (
-                .wclk     (clk_i),
+                .wclk     (write_clk),
                 .wen_in   (write_enable),
                 .waddr_in (macro_waddr),
                 .wdata_in (wd),
                 .wmask_in ({MacroWidth{1'b1}}),
-                .rclk     (clk_i),
+                .rclk     (read_clk),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),
                 .rdata_out(rd)
@@ -105,12 +122,12 @@ module tcn_sram_1r1w #(
           end
           13: begin : g_64x64
             fakeregfile_64x64 u_ram (
-                .wclk     (clk_i),
+                .wclk     (write_clk),
                 .wen_in   (write_enable),
                 .waddr_in (macro_waddr),
                 .wdata_in (wd),
                 .wmask_in ({MacroWidth{1'b1}}),
-                .rclk     (clk_i),
+                .rclk     (read_clk),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),
                 .rdata_out(rd)
@@ -119,12 +136,12 @@ module tcn_sram_1r1w #(
           default:
           begin : g_32x46
             fakeregfile_32x46 u_ram (
-                .wclk     (clk_i),
+                .wclk     (write_clk),
                 .wen_in   (write_enable),
                 .waddr_in (macro_waddr),
                 .wdata_in (wd),
                 .wmask_in ({MacroWidth{1'b1}}),
-                .rclk     (clk_i),
+                .rclk     (read_clk),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),
                 .rdata_out(rd)
