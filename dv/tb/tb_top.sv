@@ -910,6 +910,15 @@ module tb_top;
     $finish;
   endtask
 
+  // block waveform for make power, in a build with --trace
+  initial begin
+    string vcd_file;
+    if ($value$plusargs("vcd=%s", vcd_file)) begin
+      $dumpfile(vcd_file);
+      $dumpvars(0, u_dut);
+    end
+  end
+
   initial begin
     int problems;
 
