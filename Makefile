@@ -80,3 +80,6 @@ include dv/coverage.mk
 
 # synthesis and timing of the full design, outside the per-landing CI
 include syn/synth.mk
+
+# activity-based power of the synthesized netlist, outside CI
+include syn/power.mk

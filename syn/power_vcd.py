@@ -1,0 +1,319 @@
+#!/usr/bin/env python3
+"""Cut the simulation VCD into an active and an idle activity file for OpenSTA's read_vcd.
+
+Each pin to annotate gets one 1-bit variable, named by its OpenSTA path and carrying the value
+of the RTL bit it stands for, inverted on a QN pin.
+"""
+import argparse
+import json
+import os
+import re
+import sys
+
+CELL_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
+RANGE = re.compile(r"^\[(-?\d+):(-?\d+)\]$")
+UNPACKED = re.compile(r"^(.*?)((?:\[\d+\])+)$")
+MACRO_WIDTH = re.compile(r"_\d+x(\d+)$")
+MACRO_PIN = re.compile(r"^(.*)\.g_macros\.g_rows\[(\d+)\]\.g_cols\[(\d+)\]\.[^.]+$")
+PIN_BIT = re.compile(r"^\w+\[(\d+)\]$")
+
+# Registers of the synthesis wrappers of the RAMs have no twin in the simulation model, and
+# take the signal that matches them. hold_q and read_q follow rdata_o and the read enable one
+# cycle late, which leaves their toggle counts unchanged. The one-port wrapper's read_q also
+# counts writes, so its req_i is an upper bound.
+WRAPPER_RULES = [
+    (re.compile(r"\.g_flops\."), "."),
+    (re.compile(r"\.g_macros\.hold_q(\[\d+\])$"), r".rdata_o\1"),
+    (re.compile(r"\.g_macros\.read_q$"), ".re_i"),
+    (re.compile(r"\.g_macros\.read_q$"), ".req_i"),
+]
+
+
+def vcd_id(number):
+    text = ""
+    while True:
+        text += chr(33 + number % 94)
+        number //= 94
+        if number == 0:
+            return text
+
+
+def read_windows(path, period):
+    marks = {}
+    for line in open(path):
+        fields = line.split()
+        if len(fields) == 2 and fields[1].isdigit():
+            marks[fields[0]] = int(fields[1])
+    windows = []
+    job = 0
+    while f"job_{job}_start" in marks:
+        start, end = marks[f"job_{job}_start"], marks.get(f"job_{job}_end")
+        if end is None:
+            sys.exit(f"power_vcd: job_{job}_end is missing")
+        windows.append(("active", start * period, end * period))
+        if f"gap_{job}_end" in marks:
+            windows.append(("gap", end * period, marks[f"gap_{job}_end"] * period))
+        job += 1
+    if not any(kind == "gap" for kind, _, _ in windows):
+        sys.exit("power_vcd: no job_N_start, job_N_end and gap_N_end marks")
+    return windows
+
+
+def read_header(stream, scope):
+    """Map every bit of the dumped signals under scope to (VCD id, bit offset)."""
+    bits = {}
+    arrays = {}
+    path = []
+    depth = len(scope.split("."))
+    for line in stream:
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "$scope":
+            path.append(fields[2])
+        elif fields[0] == "$upscope":
+            path.pop()
+        elif fields[0] == "$var":
+            inside = ".".join(path)
+            if inside != scope and not inside.startswith(scope + "."):
+                continue
+            width, code, name = int(fields[2]), fields[3], fields[4]
+            prefix = ".".join(path[depth:] + [name])
+            span = RANGE.match(fields[5]) if len(fields) > 6 else None
+            low = int(span.group(2)) if span else 0
+            high = int(span.group(1)) if span else 0
+            step = 1 if high >= low else -1
+            for offset, index in enumerate(range(low, high + step, step)):
+                bits.setdefault(f"{prefix}[{index}]", (code, offset))
+            if width == 1:
+                bits.setdefault(prefix, (code, 0))
+            unpacked = UNPACKED.match(prefix)
+            if unpacked:
+                indices = tuple(int(i) for i in re.findall(r"\d+", unpacked.group(2)))
+                arrays.setdefault(unpacked.group(1), []).append((indices, code, width))
+        elif fields[0] == "$enddefinitions":
+            break
+    else:
+        sys.exit("power_vcd: no $enddefinitions in the VCD")
+
+    # Synthesis packs an unpacked array that is not a memory into one vector, element 0 at
+    # the most significant end, as a bit-stream cast does. Arrays are taken to count up from 0.
+    for base, elements in arrays.items():
+        dims = [max(e[0][d] for e in elements) + 1 for d in range(len(elements[0][0]))]
+        count = 1
+        for size in dims:
+            count *= size
+        for indices, code, width in elements:
+            if len(indices) != len(dims):
+                continue
+            linear = 0
+            for index, size in zip(indices, dims):
+                linear = linear * size + index
+            for offset in range(width):
+                bits.setdefault(f"{base}[{(count - 1 - linear) * width + offset}]", (code, offset))
+    return bits
+
+
+def rtl_names(kind, port, cell, source, bits):
+    """Candidate RTL bit names for one pin, best first, "0" for a constant."""
+    if kind == "port":
+        return [source]
+    if source == "-":
+        return []
+    macro = MACRO_PIN.match(source)
+    if macro:
+        wrapper, row, column = macro.group(1), int(macro.group(2)), int(macro.group(3))
+        bit = PIN_BIT.match(port)
+        width = MACRO_WIDTH.search(cell)
+        if not bit or not width or row != 0:
+            return []
+        # a RAM output holds between reads, as the wrapper's rdata_o does. Columns past the
+        # wrapper's width are written with zeros.
+        names = [f"{wrapper}.rdata_o[{column * int(width.group(1)) + int(bit.group(1))}]"]
+        return names + ["0"] if f"{wrapper}.rdata_o[0]" in bits else names
+    name = CELL_SUFFIX.sub("", source)
+    names = [name]
+    for pattern, replacement in WRAPPER_RULES:
+        if pattern.search(name):
+            names.append(pattern.sub(replacement, name))
+    return names
+
+
+def parse_value(text):
+    return int(re.sub(r"[xXzZ]", "0", text), 2)
+
+
+class Writer:
+    """One output VCD made of windows laid end to end."""
+
+    def __init__(self, path, outputs):
+        self.stream = open(path, "w")
+        self.state = None
+        self.time = 0
+        self.offset = 0
+        self.transitions = 0
+        self.seam_transitions = 0
+        self.stream.write("$timescale 1ps $end\n$scope module power $end\n")
+        for number, (pin, _) in enumerate(outputs):
+            self.stream.write(f"$var wire 1 {vcd_id(number)} {pin} $end\n")
+        self.stream.write("$upscope $end\n$enddefinitions $end\n")
+
+    def open_window(self, start, values):
+        """Continue from the values of every pin at simulation time start."""
+        self.offset = self.time - start
+        if self.state is None:
+            self.state = list(values)
+            self.stream.write("#0\n$dumpvars\n")
+            for number, value in enumerate(values):
+                self.stream.write(f"{value}{vcd_id(number)}\n")
+            self.stream.write("$end\n")
+            return
+        changed = [n for n, value in enumerate(values) if value != self.state[n]]
+        self.seam_transitions += len(changed)
+        self.emit(self.time, [(n, values[n]) for n in changed])
+
+    def emit(self, time, changes):
+        if not changes:
+            return
+        self.stream.write(f"#{time}\n")
+        for number, value in changes:
+            self.state[number] = value
+            self.stream.write(f"{value}{vcd_id(number)}\n")
+        self.transitions += len(changes)
+
+    def close_window(self, end):
+        self.time = end + self.offset
+
+    def close(self):
+        self.stream.write(f"#{self.time}\n")
+        self.stream.close()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("vcd")
+    parser.add_argument("results", help="results.txt of the case, with the window marks")
+    parser.add_argument("targets", help="pins to annotate, written by power.tcl")
+    parser.add_argument("outdir")
+    parser.add_argument("--scope", default="tb_top.u_dut")
+    parser.add_argument("--period", type=int, default=2600, help="clock period in ps")
+    args = parser.parse_args()
+
+    windows = read_windows(args.results, args.period)
+    stream = open(args.vcd)
+    bits = read_header(stream, args.scope)
+
+    # pins fed by each dumped signal, as (bit offset, output number, inverted)
+    fanout = {}
+    outputs = []
+    constants = []
+    unmatched = []
+    for line in open(args.targets):
+        kind, pin, port, cell, source = line.split()
+        inverted = port == "QN"
+        for name in rtl_names(kind, port, cell, source, bits):
+            if name == "0":
+                constants.append(len(outputs))
+                outputs.append((pin, inverted))
+                break
+            if name in bits:
+                code, offset = bits[name]
+                fanout.setdefault(code, []).append((offset, len(outputs), inverted))
+                outputs.append((pin, inverted))
+                break
+        else:
+            unmatched.append(pin)
+    with open(f"{args.outdir}/unmatched.txt", "w") as out:
+        out.write("".join(f"{pin}\n" for pin in unmatched))
+
+    writers = {kind: Writer(f"{args.outdir}/{kind}.vcd", outputs) for kind in ("active", "gap")}
+    values = {code: 0 for code in fanout}
+    pin_values = [1 if inverted else 0 for _, inverted in outputs]
+
+    def snapshot():
+        for code, sinks in fanout.items():
+            word = values[code]
+            for offset, number, inverted in sinks:
+                pin_values[number] = ((word >> offset) & 1) ^ inverted
+        return pin_values
+
+    window = 0
+    inside = None
+    time = 0
+    pending = []
+
+    # window edges fall between dumped times
+    def advance(new_time):
+        nonlocal window, inside
+        while window < len(windows):
+            kind, start, end = windows[window]
+            if inside is None and start <= new_time:
+                writers[kind].open_window(start, snapshot())
+                inside = kind
+            if inside is not None and end <= new_time:
+                writers[inside].close_window(end)
+                inside = None
+                window += 1
+                continue
+            break
+
+    def flush():
+        if inside is not None and pending:
+            writer = writers[inside]
+            writer.emit(time + writer.offset, pending)
+        pending.clear()
+
+    for line in stream:
+        head = line[0]
+        if head in "$ \n":
+            continue
+        if head == "#":
+            flush()
+            time = int(line[1:])
+            advance(time)
+            continue
+        if head == "b":
+            text, code = line[1:].split()
+            new = parse_value(text)
+        else:
+            code = line[1:].strip()
+            new = 1 if head == "1" else 0
+        sinks = fanout.get(code)
+        if sinks is None:
+            continue
+        old = values[code]
+        values[code] = new
+        if inside is None:
+            continue
+        diff = old ^ new
+        if not diff:
+            continue
+        for offset, number, inverted in sinks:
+            if (diff >> offset) & 1:
+                pending.append((number, ((new >> offset) & 1) ^ inverted))
+    flush()
+    advance(float("inf"))
+    if window < len(windows):
+        sys.exit(f"power_vcd: the VCD ends in window {window} ({windows[window][0]})")
+
+    # merged frames and their size, for the energy figures
+    meta = json.load(open(os.path.join(os.path.dirname(args.results), "case_meta.json")))
+    sizes = {job["width"] * job["height"] for job in meta["jobs"]}
+    if len(sizes) != 1:
+        sys.exit("power_vcd: the jobs of the case differ in size")
+    summary = {"frames": sum(1 for kind, _, _ in windows if kind == "active"),
+               "pixels": sizes.pop()}
+    for kind, writer in writers.items():
+        writer.close()
+        duration = sum(end - start for k, start, end in windows if k == kind)
+        summary[f"{kind}_cycles"] = duration // args.period
+        print(f"power_vcd: {kind} {duration // args.period} cycles, "
+              f"{writer.transitions} transitions, {writer.seam_transitions} at window seams")
+    with open(f"{args.outdir}/windows.txt", "w") as out:
+        out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
+    print(f"power_vcd: {len(outputs)} pins matched ({len(constants)} constant RAM padding "
+          f"outputs), {len(unmatched)} unmatched, listed in {args.outdir}/unmatched.txt")
+
+
+if __name__ == "__main__":
+    main()
