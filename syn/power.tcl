@@ -52,26 +52,18 @@ proc twin_of { cell } {
 }
 
 # pins to annotate
-# An integrated clock gate drives a clock. OpenSTA derives its output from the clock and the
-# activity of its enable, so it takes no value from the VCD. RAM macros have no sequential
-# model in their liberty files, and OpenSTA leaves their outputs at zero activity even when
-# the VCD covers them.
+# RAM macros have no sequential model in their liberty files, and OpenSTA ignores activity on
+# their outputs, so they are left out.
 set registers {}
 set macro_outputs 0
-set clock_gates 0
 set stream [open $work/targets.txt w]
 foreach pin [all_registers -output_pins] {
   set cell [get_cells -of_objects $pin]
-  set ref [get_property $cell ref_name]
-  if { [string match ICG* $ref] } {
-    incr clock_gates
-    continue
-  }
   if { [get_property [get_lib_cells -of_objects $cell] is_memory] } {
     incr macro_outputs
-  } else {
-    lappend registers $pin
+    continue
   }
+  lappend registers $pin
   set source [get_full_name $cell]
   if { [string index $source 0] eq "_" } {
     set source [twin_of $cell]
@@ -79,15 +71,16 @@ foreach pin [all_registers -output_pins] {
   if { $source eq "" } {
     set source -
   }
-  puts $stream "register [get_full_name $pin] [get_property $pin lib_pin_name] $ref $source"
+  puts $stream "register [get_full_name $pin] [get_property $pin lib_pin_name] $source"
 }
 set ports [all_inputs -no_clocks]
 foreach port $ports {
-  puts $stream "port [get_full_name $port] - - [get_full_name $port]"
+  puts $stream "port [get_full_name $port] - [get_full_name $port]"
 }
 close $stream
+set clock_gates [llength [get_cells -quiet -filter "ref_name =~ ICG*"]]
 puts "power: [llength $registers] flop outputs and [llength $ports] inputs to annotate,\
-  $macro_outputs RAM macro outputs taken as idle, $clock_gates clock gates derived"
+  $macro_outputs RAM macro outputs left idle, $clock_gates clock gates"
 
 exec python3 [file join [file dirname [info script]] power_vcd.py] $::env(POWER_VCD) \
   $::env(POWER_RESULTS) $work/targets.txt $work --scope $::env(POWER_SCOPE) \
@@ -100,13 +93,17 @@ while { [gets $stream line] >= 0 } {
 }
 close $stream
 
-# first name level of an instance, or "logic" for cells renamed by synthesis
-proc unit_of { name } {
-  set dot [string first "." $name]
-  if { $dot < 0 || [string index $name 0] eq "_" } {
+# instance path of a cell's module, cut to two levels, or "logic" for cells renamed by
+# synthesis
+proc block_of { name } {
+  if { [string index $name 0] eq "_" } {
     return logic
   }
-  return [string range $name 0 [expr { $dot - 1 }]]
+  set levels [lrange [split $name "."] 0 end-1]
+  if { $levels eq {} } {
+    return top
+  }
+  return [join [lrange $levels 0 1] "."]
 }
 
 set groups { total sequential combinational clock macro pad }
@@ -151,12 +148,12 @@ foreach kind { active gap } {
 
   foreach inst [get_cells *] {
     lassign [sta::instance_power $inst $scene] internal switching
-    set unit [unit_of [get_full_name $inst]]
-    if { ![info exists by_unit($kind,$unit)] } {
-      set by_unit($kind,$unit) 0.0
-      set units($unit) 1
+    set block [block_of [get_full_name $inst]]
+    if { ![info exists by_block($kind,$block)] } {
+      set by_block($kind,$block) 0.0
+      set blocks($block) 1
     }
-    set by_unit($kind,$unit) [expr { $by_unit($kind,$unit) + $internal + $switching }]
+    set by_block($kind,$block) [expr { $by_block($kind,$block) + $internal + $switching }]
   }
 }
 
@@ -177,21 +174,48 @@ foreach group $groups {
 puts [format "%-16s %14.4f %14.4f" leakage [expr { $static(active,total) * 1e3 }] \
   [expr { $static(gap,total) * 1e3 }]]
 puts ""
-puts [format "%-16s %14s %14s %10s" "by unit (mW)" active gap "gap share"]
+
+# units first, then the blocks inside them that draw the most in the gap
+foreach block [array names blocks] {
+  foreach kind { active gap } {
+    if { ![info exists by_block($kind,$block)] } {
+      set by_block($kind,$block) 0.0
+    }
+  }
+  set unit [lindex [split $block "."] 0]
+  foreach kind { active gap } {
+    if { ![info exists by_unit($kind,$unit)] } {
+      set by_unit($kind,$unit) 0.0
+    }
+    set by_unit($kind,$unit) [expr { $by_unit($kind,$unit) + $by_block($kind,$block) }]
+  }
+  set units($unit) 1
+}
+set row "%-40s %12.4f %12.4f %9.2f%%"
+puts [format "%-40s %12s %12s %10s" "dynamic by unit (mW)" active gap "of active"]
 foreach unit [lsort [array names units]] {
-  set unit_gap [expr { [info exists by_unit(gap,$unit)] ? $by_unit(gap,$unit) : 0.0 }]
-  puts [format "%-16s %14.4f %14.4f %9.1f%%" $unit [expr { $by_unit(active,$unit) * 1e3 }] \
-    [expr { $unit_gap * 1e3 }] [expr { 100.0 * $unit_gap / $active }]]
+  puts [format $row $unit [expr { $by_unit(active,$unit) * 1e3 }] \
+    [expr { $by_unit(gap,$unit) * 1e3 }] [expr { 100.0 * $by_unit(gap,$unit) / $active }]]
 }
 puts ""
-puts [format "active window       %d cycles, %d merged frames of %d pixels" \
+puts [format "%-40s %12s %12s %10s" "largest in the gap (mW)" active gap "of active"]
+set ranked [lsort -real -decreasing -index 1 [lmap block [array names blocks] {
+  list $block $by_block(gap,$block)
+}]]
+foreach item [lrange $ranked 0 14] {
+  set block [lindex $item 0]
+  puts [format $row $block [expr { $by_block(active,$block) * 1e3 }] \
+    [expr { $by_block(gap,$block) * 1e3 }] [expr { 100.0 * $by_block(gap,$block) / $active }]]
+}
+puts ""
+puts [format "active window        %d cycles, %d merged frames of %d pixels" \
   $window(active_cycles) $window(frames) $window(pixels)]
-puts [format "gap window          %d cycles" $window(gap_cycles)]
-puts [format "active dynamic      %.4f mW" [expr { $active * 1e3 }]]
-puts [format "gap dynamic         %.4f mW" [expr { $gap * 1e3 }]]
-puts [format "energy per frame    %.2f nJ" [expr { $frame_energy * 1e9 }]]
-puts [format "scaled to %d px %.2f uJ" $target_pixels [expr { $scaled_energy * 1e6 }]]
+puts [format "gap window           %d cycles" $window(gap_cycles)]
+puts [format "active dynamic       %.4f mW" [expr { $active * 1e3 }]]
+puts [format "gap dynamic          %.4f mW" [expr { $gap * 1e3 }]]
+puts [format "energy per frame     %.2f nJ at %d pixels, %.2f uJ scaled to %d pixels" \
+  [expr { $frame_energy * 1e9 }] $window(pixels) [expr { $scaled_energy * 1e6 }] $target_pixels]
 set verdict [expr { $share <= $limit && !$failed ? "PASS" : "FAIL" }]
-puts [format "gap over active     %.2f%% (limit %.0f%%) %s" [expr { 100.0 * $share }] \
+puts [format "gap over active      %.2f%% (limit %.0f%%) %s" [expr { 100.0 * $share }] \
   [expr { 100.0 * $limit }] $verdict]
 exit [expr { $verdict eq "PASS" ? 0 : 1 }]

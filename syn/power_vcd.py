@@ -13,19 +13,23 @@ import sys
 CELL_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
 RANGE = re.compile(r"^\[(-?\d+):(-?\d+)\]$")
 UNPACKED = re.compile(r"^(.*?)((?:\[\d+\])+)$")
-MACRO_WIDTH = re.compile(r"_\d+x(\d+)$")
-MACRO_PIN = re.compile(r"^(.*)\.g_macros\.g_rows\[(\d+)\]\.g_cols\[(\d+)\]\.[^.]+$")
-PIN_BIT = re.compile(r"^\w+\[(\d+)\]$")
+
+def address_bit(port, offset):
+    return lambda match: f".{port}[{int(match.group(1)) + offset}]"
+
 
 # Registers of the synthesis wrappers of the RAMs have no twin in the simulation model, and
 # take the signal that matches them. hold_q and read_q follow rdata_o and the read enable one
-# cycle late, which leaves their toggle counts unchanged. The one-port wrapper's read_q also
-# counts writes, so its req_i is an upper bound.
+# cycle late, which leaves their toggle counts unchanged. The row registers take the address
+# bits above the macro's own, and the one-port read_q takes req_i, which also counts writes.
+# Both are upper bounds.
 WRAPPER_RULES = [
     (re.compile(r"\.g_flops\."), "."),
     (re.compile(r"\.g_macros\.hold_q(\[\d+\])$"), r".rdata_o\1"),
     (re.compile(r"\.g_macros\.read_q$"), ".re_i"),
     (re.compile(r"\.g_macros\.read_q$"), ".req_i"),
+    (re.compile(r"\.g_macros\.read_row_q\[(\d+)\]$"), address_bit("raddr_i", 7)),
+    (re.compile(r"\.g_macros\.row_q\[(\d+)\]$"), address_bit("addr_i", 11)),
 ]
 
 
@@ -114,23 +118,12 @@ def read_header(stream, scope):
     return bits
 
 
-def rtl_names(kind, port, cell, source, bits):
-    """Candidate RTL bit names for one pin, best first, "0" for a constant."""
+def rtl_names(kind, source):
+    """Candidate RTL bit names for one pin, best first."""
     if kind == "port":
         return [source]
     if source == "-":
         return []
-    macro = MACRO_PIN.match(source)
-    if macro:
-        wrapper, row, column = macro.group(1), int(macro.group(2)), int(macro.group(3))
-        bit = PIN_BIT.match(port)
-        width = MACRO_WIDTH.search(cell)
-        if not bit or not width or row != 0:
-            return []
-        # a RAM output holds between reads, as the wrapper's rdata_o does. Columns past the
-        # wrapper's width are written with zeros.
-        names = [f"{wrapper}.rdata_o[{column * int(width.group(1)) + int(bit.group(1))}]"]
-        return names + ["0"] if f"{wrapper}.rdata_o[0]" in bits else names
     name = CELL_SUFFIX.sub("", source)
     names = [name]
     for pattern, replacement in WRAPPER_RULES:
@@ -206,16 +199,11 @@ def main():
     # pins fed by each dumped signal, as (bit offset, output number, inverted)
     fanout = {}
     outputs = []
-    constants = []
     unmatched = []
     for line in open(args.targets):
-        kind, pin, port, cell, source = line.split()
+        kind, pin, port, source = line.split()
         inverted = port == "QN"
-        for name in rtl_names(kind, port, cell, source, bits):
-            if name == "0":
-                constants.append(len(outputs))
-                outputs.append((pin, inverted))
-                break
+        for name in rtl_names(kind, source):
             if name in bits:
                 code, offset = bits[name]
                 fanout.setdefault(code, []).append((offset, len(outputs), inverted))
@@ -311,8 +299,8 @@ def main():
               f"{writer.transitions} transitions, {writer.seam_transitions} at window seams")
     with open(f"{args.outdir}/windows.txt", "w") as out:
         out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
-    print(f"power_vcd: {len(outputs)} pins matched ({len(constants)} constant RAM padding "
-          f"outputs), {len(unmatched)} unmatched, listed in {args.outdir}/unmatched.txt")
+    print(f"power_vcd: {len(outputs)} pins matched, {len(unmatched)} unmatched, "
+          f"listed in {args.outdir}/unmatched.txt")
 
 
 if __name__ == "__main__":
