@@ -14,23 +14,19 @@ CELL_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
 RANGE = re.compile(r"^\[(-?\d+):(-?\d+)\]$")
 UNPACKED = re.compile(r"^(.*?)((?:\[\d+\])+)$")
 
-def address_bit(port, offset):
-    return lambda match: f".{port}[{int(match.group(1)) + offset}]"
-
-
 # Registers of the synthesis wrappers of the RAMs have no twin in the simulation model, and
 # take the signal that matches them. hold_q and read_q follow rdata_o and the read enable one
-# cycle late, which leaves their toggle counts unchanged. The row registers take the address
-# bits above the macro's own, and the one-port read_q takes req_i, which also counts writes.
-# Both are upper bounds.
+# cycle late, which leaves their toggle counts unchanged. The one-port read_q takes req_i,
+# which also counts writes, and the row registers take the top address bits, which also move
+# without a read. Both are upper bounds.
 WRAPPER_RULES = [
     (re.compile(r"\.g_flops\."), "."),
     (re.compile(r"\.g_macros\.hold_q(\[\d+\])$"), r".rdata_o\1"),
     (re.compile(r"\.g_macros\.read_q$"), ".re_i"),
     (re.compile(r"\.g_macros\.read_q$"), ".req_i"),
-    (re.compile(r"\.g_macros\.read_row_q\[(\d+)\]$"), address_bit("raddr_i", 7)),
-    (re.compile(r"\.g_macros\.row_q\[(\d+)\]$"), address_bit("addr_i", 11)),
 ]
+ROW_REGISTER = re.compile(r"^(.*)\.g_macros\.(read_row_q|row_q)\[(\d+)\]$")
+ROW_ADDRESS = {"read_row_q": "raddr_i", "row_q": "addr_i"}
 
 
 def vcd_id(number):
@@ -66,6 +62,7 @@ def read_windows(path, period):
 def read_header(stream, scope):
     """Map every bit of the dumped signals under scope to (VCD id, bit offset)."""
     bits = {}
+    widths = {}
     arrays = {}
     path = []
     depth = len(scope.split("."))
@@ -83,6 +80,7 @@ def read_header(stream, scope):
                 continue
             width, code, name = int(fields[2]), fields[3], fields[4]
             prefix = ".".join(path[depth:] + [name])
+            widths.setdefault(prefix, width)
             span = RANGE.match(fields[5]) if len(fields) > 6 else None
             low = int(span.group(2)) if span else 0
             high = int(span.group(1)) if span else 0
@@ -115,10 +113,10 @@ def read_header(stream, scope):
                 linear = linear * size + index
             for offset in range(width):
                 bits.setdefault(f"{base}[{(count - 1 - linear) * width + offset}]", (code, offset))
-    return bits
+    return bits, widths
 
 
-def rtl_names(kind, source):
+def rtl_names(kind, source, widths, rows):
     """Candidate RTL bit names for one pin, best first."""
     if kind == "port":
         return [source]
@@ -129,6 +127,11 @@ def rtl_names(kind, source):
     for pattern, replacement in WRAPPER_RULES:
         if pattern.search(name):
             names.append(pattern.sub(replacement, name))
+    row = ROW_REGISTER.match(name)
+    if row:
+        address = f"{row.group(1)}.{ROW_ADDRESS[row.group(2)]}"
+        top = widths.get(address, 0) - rows[(row.group(1), row.group(2))]
+        names.append(f"{address}[{top + int(row.group(3))}]")
     return names
 
 
@@ -194,16 +197,24 @@ def main():
 
     windows = read_windows(args.results, args.period)
     stream = open(args.vcd)
-    bits = read_header(stream, args.scope)
+    bits, widths = read_header(stream, args.scope)
+    targets = [line.split() for line in open(args.targets)]
+
+    # row registers per RAM wrapper
+    rows = {}
+    for kind, _, _, source in targets:
+        row = ROW_REGISTER.match(CELL_SUFFIX.sub("", source))
+        if row:
+            key = (row.group(1), row.group(2))
+            rows[key] = rows.get(key, 0) + 1
 
     # pins fed by each dumped signal, as (bit offset, output number, inverted)
     fanout = {}
     outputs = []
     unmatched = []
-    for line in open(args.targets):
-        kind, pin, port, source = line.split()
+    for kind, pin, port, source in targets:
         inverted = port == "QN"
-        for name in rtl_names(kind, source):
+        for name in rtl_names(kind, source, widths, rows):
             if name in bits:
                 code, offset = bits[name]
                 fanout.setdefault(code, []).append((offset, len(outputs), inverted))

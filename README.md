@@ -81,6 +81,7 @@ make formal  # SymbiYosys proofs of the queue, shadow, abort, tile-order and bus
 make coverage # line and branch coverage of the RTL, and the test plan's cover points
 make mutants # deliberate one-line faults against the tests that should catch them
 make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
+make power   # power of the synthesized netlist from simulated activity, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
@@ -108,3 +109,56 @@ the reference model.
 
 Timing is missed: see [known issues](doc/known_issues.rst) for the paths and
 the size of the synthesized design.
+
+## Power
+
+`make power` measures the power of the synthesized netlist with register
+activity from simulation. It reuses the netlist of the last `make synth` and
+runs synthesis only when there is none, so `make synth` must be run again
+after an RTL change. The `power_video` case runs four aligned two-exposure
+128x64 video jobs with the curve on and the denoiser off, each followed by an
+idle gap longer than the job. A simulator built with `--trace` in
+`build/power/sim` plays it with `+vcd=FILE`, and the case is checked against
+the model as in `make test`.
+
+`syn/power_vcd.py` cuts the VCD into two activity files. The active file
+holds the four job windows, from the push to `JOB_DONE`, and the gap file
+the three idle gaps, each laid end to end between the `MARK` cycles of the
+case. OpenSTA reads the netlist, the slow-corner libraries with the macro
+libraries, and the SDC, then runs `read_vcd` and `report_power` once per
+file. The target fails when the gap's dynamic power is above 10% of the
+active figure, and also when any flop output or input port has no activity
+from the VCD.
+
+The flat netlist names a flop after the RTL bit it drives, with a dot
+between levels and a Yosys suffix, so bit 3 of `x_q` in `u_merge/u_window`
+becomes `u_merge.u_window.x_q[3]$_DFF_P_`. The script strips the suffix,
+finds that bit among the signals dumped under `tb_top.u_dut`, and writes
+one 1-bit variable per pin named by its OpenSTA path (for example
+`u_merge.u_window.x_q[3]$_DFF_P_/QN`) under the scope `power`. A QN pin
+carries the inverted value. The other rules are:
+
+- An unpacked array that is not a memory is packed by synthesis into one
+  vector with element 0 at the most significant end. Bit `b` of element `e`
+  of an `N`-element array of `W`-bit words is bit `(N-1-e)*W + b`, with
+  `e` counted row by row.
+- A flop that synthesis leaves unnamed has the same data, clock and reset
+  nets as a named flop and takes its activity.
+- In the RAM wrappers the `g_flops` level is dropped, since the simulation
+  model has none. `hold_q` and `read_q` of the macro path take `rdata_o`
+  and the read enable, which they follow one cycle late. The row registers
+  take the address bits above the macro's own, and the one-port wrapper's
+  `read_q` takes `req_i`, which also counts writes. Both are upper bounds.
+
+Clock gates are not registers for OpenSTA, which derives the gated clock
+from the clock and the activity of the enable. Tie cells are set to zero
+activity because OpenSTA would otherwise give them the default input
+activity. RAM macros have no sequential model in their liberty files, and
+OpenSTA ignores activity on their outputs, so their read data counts as idle
+in both windows. This lowers the active figure only, and can only raise the
+gap's share.
+
+Energy per merged frame is the active total power, dynamic and leakage,
+times the mean job window. The 3840x2160 figure scales it by the pixel
+count, taking the energy per pixel as constant at the same throughput, so
+the fixed cost of each job is scaled with the pixels.
