@@ -25,8 +25,9 @@ WRAPPER_RULES = [
     (re.compile(r"\.g_macros\.read_q$"), ".re_i"),
     (re.compile(r"\.g_macros\.read_q$"), ".req_i"),
 ]
-ROW_REGISTER = re.compile(r"^(.*)\.g_macros\.(read_row_q|row_q)\[(\d+)\]$")
+ROW_REGISTER = re.compile(r"^(.*)\.g_macros\.(read_row_q|row_q)(?:\[(\d+)\])?$")
 ROW_ADDRESS = {"read_row_q": "raddr_i", "row_q": "addr_i"}
+CHANNEL_INPUT = re.compile(r"^(\w*_axis?_(?:ar|aw|r|w|b|t))(?!valid_i$)\w+_i$")
 
 
 def vcd_id(number):
@@ -131,7 +132,7 @@ def rtl_names(kind, source, widths, rows):
     if row:
         address = f"{row.group(1)}.{ROW_ADDRESS[row.group(2)]}"
         top = widths.get(address, 0) - rows[(row.group(1), row.group(2))]
-        names.append(f"{address}[{top + int(row.group(3))}]")
+        names.append(f"{address}[{top + int(row.group(3) or 0)}]")
     return names
 
 
@@ -140,15 +141,20 @@ def parse_value(text):
 
 
 class Writer:
-    """One output VCD made of windows laid end to end."""
+    """One output VCD made of windows laid end to end.
+
+    A pin whose value differs across a seam keeps its written value and is inverted from then
+    on, so that every window keeps its own transition count and the seams add none.
+    """
 
     def __init__(self, path, outputs):
         self.stream = open(path, "w")
         self.state = None
+        self.phase = None
         self.time = 0
         self.offset = 0
         self.transitions = 0
-        self.seam_transitions = 0
+        self.inverted_pins = 0
         self.stream.write("$timescale 1ps $end\n$scope module power $end\n")
         for number, (pin, _) in enumerate(outputs):
             self.stream.write(f"$var wire 1 {vcd_id(number)} {pin} $end\n")
@@ -159,23 +165,26 @@ class Writer:
         self.offset = self.time - start
         if self.state is None:
             self.state = list(values)
+            self.phase = [0] * len(values)
             self.stream.write("#0\n$dumpvars\n")
             for number, value in enumerate(values):
                 self.stream.write(f"{value}{vcd_id(number)}\n")
             self.stream.write("$end\n")
             return
-        changed = [n for n, value in enumerate(values) if value != self.state[n]]
-        self.seam_transitions += len(changed)
-        self.emit(self.time, [(n, values[n]) for n in changed])
+        self.phase = [value ^ state for value, state in zip(values, self.state)]
+        self.inverted_pins = max(self.inverted_pins, sum(self.phase))
 
     def emit(self, time, changes):
-        if not changes:
-            return
-        self.stream.write(f"#{time}\n")
+        lines = []
         for number, value in changes:
-            self.state[number] = value
-            self.stream.write(f"{value}{vcd_id(number)}\n")
-        self.transitions += len(changes)
+            written = value ^ self.phase[number]
+            if written != self.state[number]:
+                self.state[number] = written
+                lines.append(f"{written}{vcd_id(number)}\n")
+        if lines:
+            self.stream.write(f"#{time}\n")
+            self.stream.writelines(lines)
+            self.transitions += len(lines)
 
     def close_window(self, end):
         self.time = end + self.offset
@@ -225,8 +234,22 @@ def main():
     with open(f"{args.outdir}/unmatched.txt", "w") as out:
         out.write("".join(f"{pin}\n" for pin in unmatched))
 
+    # The memory model drives random R and B payloads while their valid is low, to catch a
+    # block that uses them. An interconnect holds them instead, so an input of a channel with a
+    # valid keeps its value while that valid is low.
+    inputs = {re.sub(r"\[\d+\]$", "", source) for kind, _, _, source in targets if kind == "port"}
+    valid_of = {}
+    for name in inputs:
+        channel = CHANNEL_INPUT.match(name)
+        payload = bits.get(name) or bits.get(f"{name}[0]")
+        valid = f"{channel.group(1)}valid_i" if channel else None
+        if valid in inputs and valid in bits and payload:
+            valid_of[payload[0]] = bits[valid][0]
+    valids = set(valid_of.values())
+
     writers = {kind: Writer(f"{args.outdir}/{kind}.vcd", outputs) for kind in ("active", "gap")}
     values = {code: 0 for code in fanout}
+    latent = {code: 0 for code in valid_of}
     pin_values = [1 if inverted else 0 for _, inverted in outputs]
 
     def snapshot():
@@ -239,6 +262,7 @@ def main():
     window = 0
     inside = None
     time = 0
+    step = []
     pending = []
 
     # window edges fall between dumped times
@@ -256,7 +280,30 @@ def main():
                 continue
             break
 
-    def flush():
+    def apply(code, new):
+        old = values[code]
+        values[code] = new
+        diff = old ^ new
+        if inside is None or not diff:
+            return
+        for offset, number, inverted in fanout[code]:
+            if (diff >> offset) & 1:
+                pending.append((number, ((new >> offset) & 1) ^ inverted))
+
+    # the changes of one dumped time, valids first
+    def settle():
+        for code, new in step:
+            if code in valids:
+                apply(code, new)
+        for code, new in step:
+            if code in valid_of:
+                latent[code] = new
+            elif code not in valids:
+                apply(code, new)
+        for code, valid in valid_of.items():
+            if values[valid] and latent[code] != values[code]:
+                apply(code, latent[code])
+        step.clear()
         if inside is not None and pending:
             writer = writers[inside]
             writer.emit(time + writer.offset, pending)
@@ -267,30 +314,19 @@ def main():
         if head in "$ \n":
             continue
         if head == "#":
-            flush()
+            settle()
             time = int(line[1:])
             advance(time)
             continue
         if head == "b":
             text, code = line[1:].split()
-            new = parse_value(text)
+            if code in fanout:
+                step.append((code, parse_value(text)))
         else:
             code = line[1:].strip()
-            new = 1 if head == "1" else 0
-        sinks = fanout.get(code)
-        if sinks is None:
-            continue
-        old = values[code]
-        values[code] = new
-        if inside is None:
-            continue
-        diff = old ^ new
-        if not diff:
-            continue
-        for offset, number, inverted in sinks:
-            if (diff >> offset) & 1:
-                pending.append((number, ((new >> offset) & 1) ^ inverted))
-    flush()
+            if code in fanout:
+                step.append((code, 1 if head == "1" else 0))
+    settle()
     advance(float("inf"))
     if window < len(windows):
         sys.exit(f"power_vcd: the VCD ends in window {window} ({windows[window][0]})")
@@ -307,9 +343,11 @@ def main():
         duration = sum(end - start for k, start, end in windows if k == kind)
         summary[f"{kind}_cycles"] = duration // args.period
         print(f"power_vcd: {kind} {duration // args.period} cycles, "
-              f"{writer.transitions} transitions, {writer.seam_transitions} at window seams")
+              f"{writer.transitions} transitions, at most {writer.inverted_pins} pins inverted "
+              f"after a seam")
     with open(f"{args.outdir}/windows.txt", "w") as out:
         out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
+    print(f"power_vcd: {len(valid_of)} input payloads held while their valid is low")
     print(f"power_vcd: {len(outputs)} pins matched, {len(unmatched)} unmatched, "
           f"listed in {args.outdir}/unmatched.txt")
 
