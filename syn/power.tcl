@@ -162,8 +162,9 @@ set active $dynamic(active,total)
 set gap $dynamic(gap,total)
 set share [expr { $gap / $active }]
 set frame_seconds [expr { $window(active_cycles) * $period * 1e-12 / $window(frames) }]
+set scale [expr { double($target_pixels) / $window(pixels) }]
 set frame_energy [expr { ($active + $static(active,total)) * $frame_seconds }]
-set scaled_energy [expr { $frame_energy * $target_pixels / $window(pixels) }]
+set dynamic_energy [expr { $active * $frame_seconds }]
 
 puts ""
 puts [format "%-16s %14s %14s" "dynamic (mW)" active gap]
@@ -214,7 +215,11 @@ puts [format "gap window           %d cycles" $window(gap_cycles)]
 puts [format "active dynamic       %.4f mW" [expr { $active * 1e3 }]]
 puts [format "gap dynamic          %.4f mW" [expr { $gap * 1e3 }]]
 puts [format "energy per frame     %.2f nJ at %d pixels, %.2f uJ scaled to %d pixels" \
-  [expr { $frame_energy * 1e9 }] $window(pixels) [expr { $scaled_energy * 1e6 }] $target_pixels]
+  [expr { $frame_energy * 1e9 }] $window(pixels) [expr { $frame_energy * $scale * 1e6 }] \
+  $target_pixels]
+puts [format "  of it dynamic      %.2f nJ at %d pixels, %.2f uJ scaled to %d pixels" \
+  [expr { $dynamic_energy * 1e9 }] $window(pixels) [expr { $dynamic_energy * $scale * 1e6 }] \
+  $target_pixels]
 set verdict [expr { $share <= $limit && !$failed ? "PASS" : "FAIL" }]
 puts [format "gap over active      %.2f%% (limit %.0f%%) %s" [expr { 100.0 * $share }] \
   [expr { 100.0 * $limit }] $verdict]

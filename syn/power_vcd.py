@@ -141,20 +141,15 @@ def parse_value(text):
 
 
 class Writer:
-    """One output VCD made of windows laid end to end.
-
-    A pin whose value differs across a seam keeps its written value and is inverted from then
-    on, so that every window keeps its own transition count and the seams add none.
-    """
+    """One output VCD made of windows laid end to end."""
 
     def __init__(self, path, outputs):
         self.stream = open(path, "w")
         self.state = None
-        self.phase = None
         self.time = 0
         self.offset = 0
         self.transitions = 0
-        self.inverted_pins = 0
+        self.seam_transitions = 0
         self.stream.write("$timescale 1ps $end\n$scope module power $end\n")
         for number, (pin, _) in enumerate(outputs):
             self.stream.write(f"$var wire 1 {vcd_id(number)} {pin} $end\n")
@@ -165,26 +160,23 @@ class Writer:
         self.offset = self.time - start
         if self.state is None:
             self.state = list(values)
-            self.phase = [0] * len(values)
             self.stream.write("#0\n$dumpvars\n")
             for number, value in enumerate(values):
                 self.stream.write(f"{value}{vcd_id(number)}\n")
             self.stream.write("$end\n")
             return
-        self.phase = [value ^ state for value, state in zip(values, self.state)]
-        self.inverted_pins = max(self.inverted_pins, sum(self.phase))
+        changed = [(n, value) for n, value in enumerate(values) if value != self.state[n]]
+        self.seam_transitions += len(changed)
+        self.emit(self.time, changed)
 
     def emit(self, time, changes):
-        lines = []
+        if not changes:
+            return
+        self.stream.write(f"#{time}\n")
         for number, value in changes:
-            written = value ^ self.phase[number]
-            if written != self.state[number]:
-                self.state[number] = written
-                lines.append(f"{written}{vcd_id(number)}\n")
-        if lines:
-            self.stream.write(f"#{time}\n")
-            self.stream.writelines(lines)
-            self.transitions += len(lines)
+            self.state[number] = value
+            self.stream.write(f"{value}{vcd_id(number)}\n")
+        self.transitions += len(changes)
 
     def close_window(self, end):
         self.time = end + self.offset
@@ -343,8 +335,8 @@ def main():
         duration = sum(end - start for k, start, end in windows if k == kind)
         summary[f"{kind}_cycles"] = duration // args.period
         print(f"power_vcd: {kind} {duration // args.period} cycles, "
-              f"{writer.transitions} transitions, at most {writer.inverted_pins} pins inverted "
-              f"after a seam")
+              f"{writer.transitions} transitions, {writer.seam_transitions} of them at window "
+              f"seams")
     with open(f"{args.outdir}/windows.txt", "w") as out:
         out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
     print(f"power_vcd: {len(valid_of)} input payloads held while their valid is low")

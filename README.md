@@ -124,9 +124,8 @@ the model as in `make test`.
 `syn/power_vcd.py` cuts the VCD into two activity files. The active file
 holds the four job windows, from the push to `JOB_DONE`, and the gap file
 the three idle gaps, each laid end to end between the `MARK` cycles of the
-case. A pin whose value differs across a seam is written inverted from
-there on, so the seams add no transitions and each window keeps its own
-count. The testbench memory drives random R and B payloads while their valid
+case. A pin whose value differs across a seam makes one transition there,
+and the script reports how many there are. The testbench memory drives random R and B payloads while their valid
 is low, which an interconnect would not do, so each AXI or AXI4-Stream
 payload input keeps its value while its valid is low. OpenSTA reads the netlist, the slow-corner libraries with the macro
 libraries, and the SDC, then runs `read_vcd` and `report_power` once per
