@@ -86,6 +86,13 @@ exec python3 [file join [file dirname [info script]] power_vcd.py] $::env(POWER_
   $::env(POWER_RESULTS) $work/targets.txt $work --scope $::env(POWER_SCOPE) \
   --period [expr { round($period) }] >@ stdout
 
+set recoded [dict create]
+set stream [open $work/recoded.txt r]
+while { [gets $stream line] >= 0 } {
+  dict set recoded $line 1
+}
+close $stream
+
 set stream [open $work/windows.txt r]
 while { [gets $stream line] >= 0 } {
   lassign $line key value
@@ -111,13 +118,14 @@ set failed 0
 foreach kind { active gap } {
   read_vcd -scope power $work/$kind.vcd
 
-  # every register output must carry its own VCD activity
+  # every flop output but those of recoded state machines must carry its own VCD activity
   set missing 0
   set stream [open $work/$kind.unannotated.txt w]
   foreach pin [concat $registers $ports] {
-    if { [lindex [get_property $pin activity] 2] ne "vcd" } {
+    set name [get_full_name $pin]
+    if { [lindex [get_property $pin activity] 2] ne "vcd" && ![dict exists $recoded $name] } {
       incr missing
-      puts $stream [get_full_name $pin]
+      puts $stream $name
     }
   }
   close $stream
