@@ -1,6 +1,7 @@
 STA ?= sta
 POWER_WORK = $(abspath $(BUILD)/power)
 POWER_CASE = dv/tests/cases/power_video.json
+POWER_SCOPE = tb_top.u_dut
 POWER_NETLIST = $(SYNTH_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
 
 # limit on idle gap over active dynamic power, and the frame the energy is scaled to
@@ -26,7 +27,7 @@ power: build-power-sim $(POWER_NETLIST)
 	$(PYTHON) dv/model/check_case.py $(POWER_WORK)/case
 	POWER_LIBS="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	POWER_NETLIST=$(POWER_NETLIST) POWER_SDC=$(basename $(POWER_NETLIST)).sdc POWER_TOP=$(TOP) \
-	POWER_WORK=$(POWER_WORK) POWER_SCOPE=tb_top.u_dut POWER_VCD=$(POWER_WORK)/case/sim.vcd \
+	POWER_WORK=$(POWER_WORK) POWER_SCOPE=$(POWER_SCOPE) POWER_VCD=$(POWER_WORK)/case/sim.vcd \
 	POWER_RESULTS=$(POWER_WORK)/case/results.txt POWER_GAP_LIMIT=$(POWER_GAP_LIMIT) \
 	POWER_TARGET_PIXELS=$(POWER_TARGET_PIXELS) \
 	$(STA) -no_init -no_splash -exit syn/power.tcl 2>&1 | tee $(POWER_WORK)/power.log; exit $${PIPESTATUS[0]}
