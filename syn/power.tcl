@@ -86,10 +86,10 @@ exec python3 [file join [file dirname [info script]] power_vcd.py] $::env(POWER_
   $::env(POWER_RESULTS) $work/targets.txt $work --scope $::env(POWER_SCOPE) \
   --period [expr { round($period) }] >@ stdout
 
-set recoded [dict create]
-set stream [open $work/recoded.txt r]
+set derived [dict create]
+set stream [open $work/derived.txt r]
 while { [gets $stream line] >= 0 } {
-  dict set recoded $line 1
+  dict set derived $line 1
 }
 close $stream
 
@@ -118,18 +118,19 @@ set failed 0
 foreach kind { active gap } {
   read_vcd -scope power $work/$kind.vcd
 
-  # every flop output but those of recoded state machines must carry its own VCD activity
+  # every flop output but those left to propagation must carry its own VCD activity
   set missing 0
   set stream [open $work/$kind.unannotated.txt w]
   foreach pin [concat $registers $ports] {
     set name [get_full_name $pin]
-    if { [lindex [get_property $pin activity] 2] ne "vcd" && ![dict exists $recoded $name] } {
+    if { [lindex [get_property $pin activity] 2] ne "vcd" && ![dict exists $derived $name] } {
       incr missing
       puts $stream $name
     }
   }
   close $stream
-  puts "power: $kind window, $missing flop outputs or inputs without VCD activity"
+  puts "power: $kind window, $missing flop outputs or inputs without VCD activity,\
+    [dict size $derived] flop outputs derived by OpenSTA"
   if { $missing > 0 } {
     puts "power: FAIL, see $work/$kind.unannotated.txt"
     set failed 1

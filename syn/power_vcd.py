@@ -210,14 +210,15 @@ def main():
             rows[key] = rows.get(key, 0) + 1
 
     # Yosys recodes a state machine one-hot, so its state register has more bits than the RTL
-    # signal and no bit means what the RTL bit of that name means. OpenSTA derives these
-    # registers from their next-state logic instead.
+    # signal and no bit means what the RTL bit of that name means. These registers, and those
+    # synthesis creates with no name and no named twin, take their activity from OpenSTA's
+    # propagation through their data logic.
     recoded = set()
     for kind, _, _, source in targets:
         bit = re.match(r"^(.*)\[(\d+)\]$", CELL_SUFFIX.sub("", source))
         if kind == "register" and bit and int(bit.group(2)) >= widths.get(bit.group(1), 1 << 30):
             recoded.add(bit.group(1))
-    state_pins = []
+    derived = []
 
     # pins fed by each dumped signal, as (bit offset, output number, inverted)
     fanout = {}
@@ -225,8 +226,9 @@ def main():
     unmatched = []
     for kind, pin, port, source in targets:
         inverted = port == "QN"
-        if kind == "register" and re.sub(r"\[\d+\]$", "", CELL_SUFFIX.sub("", source)) in recoded:
-            state_pins.append(pin)
+        if kind == "register" and (source == "-" or
+                                   re.sub(r"\[\d+\]$", "", CELL_SUFFIX.sub("", source)) in recoded):
+            derived.append(pin)
             continue
         for name in rtl_names(kind, source, widths, rows):
             if name in bits:
@@ -238,8 +240,8 @@ def main():
             unmatched.append(pin)
     with open(f"{args.outdir}/unmatched.txt", "w") as out:
         out.write("".join(f"{pin}\n" for pin in unmatched))
-    with open(f"{args.outdir}/recoded.txt", "w") as out:
-        out.write("".join(f"{pin}\n" for pin in state_pins))
+    with open(f"{args.outdir}/derived.txt", "w") as out:
+        out.write("".join(f"{pin}\n" for pin in derived))
 
     # The memory model drives random R and B payloads while their valid is low, to catch a
     # block that uses them. An interconnect holds them instead, so an input of a channel with a
@@ -355,8 +357,8 @@ def main():
     with open(f"{args.outdir}/windows.txt", "w") as out:
         out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
     print(f"power_vcd: {len(valid_of)} input payloads held while their valid is low")
-    print(f"power_vcd: {len(state_pins)} flop outputs of {len(recoded)} recoded state machines "
-          f"left to OpenSTA, listed in {args.outdir}/recoded.txt")
+    print(f"power_vcd: {len(derived)} flop outputs left to OpenSTA ({len(recoded)} recoded state "
+          f"machines, unnamed flops), listed in {args.outdir}/derived.txt")
     print(f"power_vcd: {len(outputs)} pins matched, {len(unmatched)} unmatched, "
           f"listed in {args.outdir}/unmatched.txt")
 

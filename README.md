@@ -154,12 +154,13 @@ carries the inverted value. The other rules are:
   `read_q` takes `req_i`, which also counts writes. Both are upper bounds.
 
 Clock gates are not registers for OpenSTA, which derives the gated clock
-from the clock and the activity of the enable. Yosys recodes state machines
-one-hot, which leaves the state register with more bits than the RTL signal
-and no bit with the meaning of its RTL namesake. Such a register is found by
-a bit index beyond the RTL width, takes no VCD activity, and is listed in
-`build/power/recoded.txt`. OpenSTA derives its activity from the next-state
-logic. Tie cells are set to zero
+from the clock and the activity of the enable. Two kinds of flop take no VCD
+activity and get theirs from OpenSTA's propagation through their data logic.
+Yosys recodes state machines one-hot, which leaves the state register with
+more bits than the RTL signal and no bit with the meaning of its RTL
+namesake, so a register with a bit index beyond the RTL width is left out.
+Synthesis also creates a few flops with no name and no named twin. Both are
+listed in `build/power/derived.txt` and counted in the report. Tie cells are set to zero
 activity because OpenSTA would otherwise give them the default input
 activity. RAM macros have no sequential model in their liberty files, and
 OpenSTA ignores activity on their outputs, so their read data counts as idle
