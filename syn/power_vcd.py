@@ -5,6 +5,7 @@ Each pin to annotate gets one 1-bit variable, named by its OpenSTA path and carr
 of the RTL bit it stands for, inverted on a QN pin.
 """
 import argparse
+import itertools
 import json
 import os
 import re
@@ -27,6 +28,7 @@ WRAPPER_RULES = [
 ]
 ROW_REGISTER = re.compile(r"^(.*)\.g_macros\.(read_row_q|row_q)(?:\[(\d+)\])?$")
 ROW_ADDRESS = {"read_row_q": "raddr_i", "row_q": "addr_i"}
+RESET_TO_ONE = re.compile(r"_[PN][PN]1[PN]?_$")
 CHANNEL_INPUT = re.compile(r"^(\w*_axis?_(?:ar|aw|r|w|b|t))(?!valid_i$)\w+_i$")
 
 
@@ -210,25 +212,41 @@ def main():
             rows[key] = rows.get(key, 0) + 1
 
     # Yosys recodes a state machine one-hot, so its state register has more bits than the RTL
-    # signal and no bit means what the RTL bit of that name means. These registers, and those
-    # synthesis creates with no name and no named twin, take their activity from OpenSTA's
-    # propagation through their data logic.
-    recoded = set()
-    for kind, _, _, source in targets:
+    # signal. The bit that resets to 1 stands for the state the machine rests in, taken from
+    # the first window's start, and the others for the remaining codes in rising order. That
+    # order is a guess, but the resting state, which the gaps see, is exact. Flops that
+    # synthesis creates with no name and no named twin take OpenSTA's propagated activity.
+    recoded = {}
+    for kind, pin, port, source in targets:
         bit = re.match(r"^(.*)\[(\d+)\]$", CELL_SUFFIX.sub("", source))
         if kind == "register" and bit and int(bit.group(2)) >= widths.get(bit.group(1), 1 << 30):
-            recoded.add(bit.group(1))
-    derived = []
+            recoded[bit.group(1)] = []
+    for kind, pin, port, source in targets:
+        bit = re.match(r"^(.*)\[(\d+)\]$", CELL_SUFFIX.sub("", source))
+        if kind == "register" and bit and bit.group(1) in recoded:
+            rests = RESET_TO_ONE.search(source) is not None
+            recoded[bit.group(1)].append((not rests, int(bit.group(2)), pin, port == "QN"))
+    derived = [pin for kind, pin, _, source in targets if kind == "register" and source == "-"]
 
-    # pins fed by each dumped signal, as (bit offset, output number, inverted)
+    # pins fed by each dumped signal, as (bit offset, output number, inverted), and the state
+    # decoders of each recoded register, as (rank, output number, inverted)
     fanout = {}
+    decoders = {}
     outputs = []
     unmatched = []
+    for name, flops in recoded.items():
+        code = (bits.get(name) or bits.get(f"{name}[0]") or (None,))[0]
+        if code is None:
+            unmatched += [pin for _, _, pin, _ in flops]
+            continue
+        fanout.setdefault(code, [])
+        for rank, (_, _, pin, inverted) in enumerate(sorted(flops)):
+            decoders.setdefault(code, []).append((rank, len(outputs), inverted))
+            outputs.append((pin, inverted))
+    state_pins = {pin for flops in recoded.values() for _, _, pin, _ in flops}
     for kind, pin, port, source in targets:
         inverted = port == "QN"
-        if kind == "register" and (source == "-" or
-                                   re.sub(r"\[\d+\]$", "", CELL_SUFFIX.sub("", source)) in recoded):
-            derived.append(pin)
+        if source == "-" or pin in state_pins:
             continue
         for name in rtl_names(kind, source, widths, rows):
             if name in bits:
@@ -261,11 +279,22 @@ def main():
     latent = {code: 0 for code in valid_of}
     pin_values = [1 if inverted else 0 for _, inverted in outputs]
 
+    # state code each decoder rank stands for, fixed when the first window opens
+    codes_of = {}
+
     def snapshot():
+        if not codes_of:
+            for code, ranks in decoders.items():
+                rest = values[code]
+                others = (v for v in itertools.count() if v != rest)
+                codes_of[code] = [rest] + list(itertools.islice(others, len(ranks) - 1))
         for code, sinks in fanout.items():
             word = values[code]
             for offset, number, inverted in sinks:
                 pin_values[number] = ((word >> offset) & 1) ^ inverted
+        for code, ranks in decoders.items():
+            for rank, number, inverted in ranks:
+                pin_values[number] = int(values[code] == codes_of[code][rank]) ^ inverted
         return pin_values
 
     window = 0
@@ -298,6 +327,10 @@ def main():
         for offset, number, inverted in fanout[code]:
             if (diff >> offset) & 1:
                 pending.append((number, ((new >> offset) & 1) ^ inverted))
+        for rank, number, inverted in decoders.get(code, ()):
+            state = codes_of[code][rank]
+            if (old == state) != (new == state):
+                pending.append((number, int(new == state) ^ inverted))
 
     # the changes of one dumped time, valids first
     def settle():
@@ -357,8 +390,9 @@ def main():
     with open(f"{args.outdir}/windows.txt", "w") as out:
         out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
     print(f"power_vcd: {len(valid_of)} input payloads held while their valid is low")
-    print(f"power_vcd: {len(derived)} flop outputs left to OpenSTA ({len(recoded)} recoded state "
-          f"machines, unnamed flops), listed in {args.outdir}/derived.txt")
+    print(f"power_vcd: {len(state_pins)} flop outputs of {len(recoded)} recoded state machines "
+          f"decoded, {len(derived)} unnamed flops left to OpenSTA, listed in "
+          f"{args.outdir}/derived.txt")
     print(f"power_vcd: {len(outputs)} pins matched, {len(unmatched)} unmatched, "
           f"listed in {args.outdir}/unmatched.txt")
 

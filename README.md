@@ -154,18 +154,22 @@ carries the inverted value. The other rules are:
   `read_q` takes `req_i`, which also counts writes. Both are upper bounds.
 
 Clock gates are not registers for OpenSTA, which derives the gated clock
-from the clock and the activity of the enable. Two kinds of flop take no VCD
-activity and get theirs from OpenSTA's propagation through their data logic.
-Yosys recodes state machines one-hot, which leaves the state register with
-more bits than the RTL signal and no bit with the meaning of its RTL
-namesake, so a register with a bit index beyond the RTL width is left out.
-Synthesis also creates a few flops with no name and no named twin. Both are
-listed in `build/power/derived.txt` and counted in the report. Tie cells are set to zero
+from the clock and the activity of the enable. Tie cells are set to zero
 activity because OpenSTA would otherwise give them the default input
 activity. RAM macros have no sequential model in their liberty files, and
 OpenSTA ignores activity on their outputs, so their read data counts as idle
 in both windows. This lowers the active figure only, and can only raise the
 gap's share.
+
+Yosys recodes state machines one-hot, which leaves the state register with
+more bits than the RTL signal, so a register with a bit index beyond the RTL
+width is decoded from the RTL state. The bit that resets to 1 stands for the
+state the machine rests in at the start of the first window, and the other
+bits for the remaining codes in rising order. That order is a guess, but the
+resting state that the gaps see is exact. Synthesis also creates a few flops
+with no name and no named twin. These take their activity from OpenSTA's
+propagation through their data logic and are listed in
+`build/power/derived.txt`.
 
 Energy per merged frame is the active total power, dynamic and leakage,
 times the mean job window. The 3840x2160 figure scales it by the pixel
