@@ -66,6 +66,7 @@ def read_header(stream, scope):
     """Map every bit of the dumped signals under scope to (VCD id, bit offset)."""
     bits = {}
     widths = {}
+    highs = {}
     arrays = {}
     path = []
     depth = len(scope.split("."))
@@ -88,6 +89,7 @@ def read_header(stream, scope):
             low = int(span.group(2)) if span else 0
             high = int(span.group(1)) if span else 0
             step = 1 if high >= low else -1
+            highs.setdefault(prefix, max(low, high))
             for offset, index in enumerate(range(low, high + step, step)):
                 bits.setdefault(f"{prefix}[{index}]", (code, offset))
             if width == 1:
@@ -104,19 +106,21 @@ def read_header(stream, scope):
     # Synthesis packs an unpacked array that is not a memory into one vector, element 0 at
     # the most significant end, as a bit-stream cast does. Arrays are taken to count up from 0.
     for base, elements in arrays.items():
-        dims = [max(e[0][d] for e in elements) + 1 for d in range(len(elements[0][0]))]
+        rank = len(elements[0][0])
+        firsts = [min(e[0][d] for e in elements) for d in range(rank)]
+        dims = [max(e[0][d] for e in elements) + 1 - firsts[d] for d in range(rank)]
         count = 1
         for size in dims:
             count *= size
         for indices, code, width in elements:
-            if len(indices) != len(dims):
+            if len(indices) != rank:
                 continue
             linear = 0
-            for index, size in zip(indices, dims):
-                linear = linear * size + index
+            for index, first, size in zip(indices, firsts, dims):
+                linear = linear * size + index - first
             for offset in range(width):
                 bits.setdefault(f"{base}[{(count - 1 - linear) * width + offset}]", (code, offset))
-    return bits, widths
+    return bits, widths, highs
 
 
 def rtl_names(kind, source, widths, rows):
@@ -200,7 +204,7 @@ def main():
 
     windows = read_windows(args.results, args.period)
     stream = open(args.vcd)
-    bits, widths = read_header(stream, args.scope)
+    bits, widths, highs = read_header(stream, args.scope)
     targets = [line.split() for line in open(args.targets)]
 
     # row registers per RAM wrapper
@@ -219,7 +223,7 @@ def main():
     recoded = {}
     for kind, pin, port, source in targets:
         bit = re.match(r"^(.*)\[(\d+)\]$", CELL_SUFFIX.sub("", source))
-        if kind == "register" and bit and int(bit.group(2)) >= widths.get(bit.group(1), 1 << 30):
+        if kind == "register" and bit and int(bit.group(2)) > highs.get(bit.group(1), 1 << 30):
             recoded[bit.group(1)] = []
     for kind, pin, port, source in targets:
         bit = re.match(r"^(.*)\[(\d+)\]$", CELL_SUFFIX.sub("", source))
