@@ -105,6 +105,10 @@ the reference model.
 | RTL lines covered | >= 90% | 98.6% | `make coverage` |
 | RTL branches covered | >= 90% | 97.8% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31 (the pyramid builder's context stall is not reached) | `make coverage` |
+| Idle gap over active dynamic power, four aligned two-exposure 128x64 video jobs, curve on, denoiser off | <= 10% | 75.0% (1,455 of 281,399 flops without VCD activity) | `make power` |
+| Active dynamic power, same jobs | none | 63.9 mW | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 5.47 uJ | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 5.53 mJ | `make power` |
 | Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | -4,224 ps (30,414 endpoints, all in the denoiser) | `make synth` |
 
 Timing is missed: see [known issues](doc/known_issues.rst) for the paths and
@@ -170,6 +174,14 @@ resting state that the gaps see is exact. Synthesis also creates a few flops
 with no name and no named twin. These take their activity from OpenSTA's
 propagation through their data logic and are listed in
 `build/power/derived.txt`.
+
+The idle gap misses its target. Of its 48.0 mW, 42.6 mW is in the ingress
+pyramid, whose RAM macros are clocked in every idle cycle and whose liberty
+files charge each clock edge whatever the enables, and 5.3 mW is in the job
+queue and registers of the job controller, which have no clock gate. The
+other units sit behind their clock gates and draw under 0.02 mW each. The
+run also left 1,455 flops without VCD activity, in the merge's issue and
+weight arrays, which synthesis keeps as one wide memory word.
 
 Energy per merged frame is the active total power, dynamic and leakage,
 times the mean job window. The 3840x2160 figure scales it by the pixel
