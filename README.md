@@ -180,8 +180,9 @@ pyramid, whose RAM macros are clocked in every idle cycle and whose liberty
 files charge each clock edge whatever the enables, and 5.3 mW is in the job
 queue and registers of the job controller, which have no clock gate. The
 other units sit behind their clock gates and draw under 0.02 mW each. The
-run also left 1,455 flops without VCD activity, in the merge's issue and
-weight arrays, which synthesis keeps as one wide memory word.
+measured run left 1,455 flops without VCD activity. Of these, 316 are in the
+merge's issue and weight arrays, which synthesis keeps as one wide memory
+word with padding, and have no mapping yet.
 
 Energy per merged frame is the active total power, dynamic and leakage,
 times the mean job window. The 3840x2160 figure scales it by the pixel
