@@ -13,15 +13,10 @@ Features not complete
 
    * - Item
      - State
-   * - Clock gating and power
-     - Every unit sits behind its own clock gate, held open for 16 cycles
-       after its last activity, and the job controller's register banks are
-       gated on their writes. The curve banks are flop banks without a
-       write-only gate, and ``make power`` does not exist, so the idle-gap
-       target has not been measured.
-   * - Cover points
-     - Line and branch coverage is measured (``make coverage``), but the
-       test plan's functional cover points are not collected.
+   * - Layout
+     - ``make pnr`` does not exist yet, so no placement, routing, hold check
+       or timing with real clocks has been run, and the synthesized
+       netlist has not been simulated.
 
 Targets missed or not measured
 ------------------------------
@@ -33,28 +28,12 @@ Targets missed or not measured
    * - Target
      - State
    * - Timing at 2.60 ns on ASAP7
-     - Missed after two synthesis runs (``make synth``, setup at the slow
-       corner before placement, ideal clocks, no buffering, hold not
-       checked). The first run, before the denoiser landed, failed by
-       252 ps on 12 endpoints: a 40-bit frame-base add behind the stream's
-       exposure index in ingress, and the merge's fallback-frame search.
-       Both paths were restructured. The second run, with the denoiser,
-       failed by 4,224 ps on 30,414 endpoints, all in the denoiser, whose
-       row-carry write data drove 192 register-file macros from one gate.
-       The denoiser has since been rebuilt with registered requests per
-       macro. Synthesized alone, with the flow configuration and
-       constraints retargeted to ``tcn_denoise`` outside the repository,
-       it meets the clock with 890 ps of worst setup slack. The full design
-       has not been synthesized again.
-   * - Size
-     - The second synthesis gave 1.67 million standard cells and 281,000
-       flops, 126,000 of them in the denoiser and 88,000 in the merge.
-       Both units have since moved their stores into RAM macros. Alone,
-       the denoiser synthesizes to 75,618 standard cells, 8,415 flops and
-       48 macros, and the merge to 124,719 cells, 15,144 flops and 42
-       macros. No inferred memory is above the flow's default limit of
-       4,096 bits (checked with Yosys after ``proc`` and
-       ``memory_collect``). The full design has not been synthesized again.
+     - Met only before placement. ``make synth`` gives a worst setup slack
+       of 118 ps at the slow corner with ideal clocks, no buffering and
+       data pins only, because resets are unbuffered at that stage. Hold
+       is not checked. Two earlier runs failed, by 252 ps in ingress and
+       the merge and then by 4,224 ps in the denoiser, and those paths
+       were rebuilt.
    * - Idle gap at most 10% of active dynamic power
      - Not measured.
    * - AXI bytes at most 1.12 of ideal
@@ -98,6 +77,14 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Macro count
+     - ``make synth`` places 222 RAM macros, where tens were planned: the
+       fetcher's row store 36 (``fakeregfile_128x64``), the denoiser's row
+       carry 32 and line, column and threshold buffers 16, the merge 42, the
+       estimator 42, ingress 44 and the writer 6. Many are register files
+       of 128 x 64 holding narrow words, for example the estimator's G2
+       vectors at 16 bits. The design has 78,474 flops and 598,114 standard
+       cells.
    * - Coarse search
      - A G2 block searches +/-2 around the vectors of its own G3 block and of
        the nearest G3 blocks across its column and row. When all of them lock
