@@ -307,9 +307,10 @@ the denoiser and the writer to be low once the block has been idle for 64
 cycles, which means no job pushed and not completed, no AXI burst or W beat
 outstanding, no halt and no APB access. The job controller's APB decoder
 and queue control and the ingress frame-start watcher run on the ungated
-clock. The job controller's own bank gates are checked only when
-``TCN_JOB_CTRL_GATE_ENABLES`` lists their enables in the bind file, which it
-does not yet.
+clock. The gates of the job controller's staging, queue entries, shadow
+sets and descriptor checker, and of the two curve banks, must be closed as
+well. The record bank is left out, because it opens for one cycle to count a
+frame dropped between jobs.
 
 Formal proofs
 -------------

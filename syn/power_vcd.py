@@ -26,6 +26,9 @@ WRAPPER_RULES = [
     (re.compile(r"\.g_macros\.read_q$"), ".re_i"),
     (re.compile(r"\.g_macros\.read_q$"), ".req_i"),
 ]
+# slang lowers an unpacked array kept as registers to one word of a one-word memory, element
+# e at bits e * W upward, with unused bits below an array that does not start at 0
+MEMORY_WORD = re.compile(r"^(.*)\[0\]\[(\d+)\]$")
 ROW_REGISTER = re.compile(r"^(.*)\.g_macros\.(read_row_q|row_q)(?:\[(\d+)\])?$")
 ROW_ADDRESS = {"read_row_q": "raddr_i", "row_q": "addr_i"}
 RESET_TO_ONE = re.compile(r"_[PN][PN]1[PN]?_$")
@@ -123,6 +126,17 @@ def read_header(stream, scope):
     return bits, widths, highs
 
 
+def element_widths(widths, cache={}):
+    """Width of the elements of every one-dimensional unpacked array, by array name."""
+    if not cache:
+        for name, width in widths.items():
+            element = re.match(r"^(.*)\[\d+\]$", name)
+            if element:
+                cache.setdefault(element.group(1), width)
+        cache.setdefault("", 0)
+    return cache
+
+
 def rtl_names(kind, source, widths, rows):
     """Candidate RTL bit names for one pin, best first."""
     if kind == "port":
@@ -134,6 +148,12 @@ def rtl_names(kind, source, widths, rows):
     for pattern, replacement in WRAPPER_RULES:
         if pattern.search(name):
             names.append(pattern.sub(replacement, name))
+    word = MEMORY_WORD.match(name)
+    if word:
+        base, bit = word.group(1), int(word.group(2))
+        width = element_widths(widths).get(base)
+        if width:
+            names.append(f"{base}[{bit // width}][{bit % width}]")
     row = ROW_REGISTER.match(name)
     if row:
         address = f"{row.group(1)}.{ROW_ADDRESS[row.group(2)]}"

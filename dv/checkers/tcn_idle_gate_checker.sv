@@ -2,9 +2,7 @@ module tcn_idle_gate_checker
   import tcn_pkg::*;
 #(
     // cycles of quiet before every gate must be closed, above the gates' 16-cycle hold
-    parameter int unsigned IDLE_CYCLES = 64,
-    // the job controller's own gates are checked only when the bind lists them
-    parameter bit CHECK_JOB_CTRL_GATES = 1'b0
+    parameter int unsigned IDLE_CYCLES = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -120,11 +118,8 @@ module tcn_idle_gate_checker
         writer_gate_en_i
     );
 
-  if (CHECK_JOB_CTRL_GATES) begin : g_job_ctrl
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      quiet && quiet_q >= IDLE_CYCLES |-> job_ctrl_gate_en_i == '0)
-    else
-      $error("job controller gates open after %0d idle cycles: %08h", quiet_q, job_ctrl_gate_en_i);
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiet && quiet_q >= IDLE_CYCLES |-> job_ctrl_gate_en_i == '0)
+  else $error("bank gates open after %0d idle cycles: %08h", quiet_q, job_ctrl_gate_en_i);
 
 endmodule

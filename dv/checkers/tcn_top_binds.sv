@@ -88,50 +88,51 @@ bind tcn_hdr_top tcn_top_order_checker u_order_checker (
     .m_axi_wready_i (m_axi_wready_i)
 );
 
-// the job controller's bank gates are checked once TCN_JOB_CTRL_GATE_ENABLES is defined as the
-// concatenation of their enables, for example {u_job_ctrl.u_queue_gate.en_i, ...}.
-`ifdef TCN_JOB_CTRL_GATE_ENABLES
-`define TCN_CHECK_JOB_CTRL_GATES 1'b1
-`else
-`define TCN_CHECK_JOB_CTRL_GATES 1'b0
-`define TCN_JOB_CTRL_GATE_ENABLES '0
-`endif
-
-bind tcn_hdr_top tcn_idle_gate_checker #(
-    .CHECK_JOB_CTRL_GATES(`TCN_CHECK_JOB_CTRL_GATES)
-) u_idle_gate_checker (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .s_apb_psel_i       (s_apb_psel_i),
-    .s_apb_penable_i    (s_apb_penable_i),
-    .s_apb_pwrite_i     (s_apb_pwrite_i),
-    .s_apb_paddr_i      (s_apb_paddr_i),
-    .s_apb_pwdata_i     (s_apb_pwdata_i),
-    .s_apb_pready_i     (s_apb_pready_o),
-    .s_apb_pslverr_i    (s_apb_pslverr_o),
-    .jc_all_halt_i      (jc_all_halt),
-    .ow_jc_done_i       (ow_jc_done),
-    .m_axi_arvalid_i    (m_axi_arvalid_o),
-    .m_axi_arready_i    (m_axi_arready_i),
-    .m_axi_rvalid_i     (m_axi_rvalid_i),
-    .m_axi_rready_i     (m_axi_rready_o),
-    .m_axi_rlast_i      (m_axi_rlast_i),
-    .m_axi_awvalid_i    (m_axi_awvalid_o),
-    .m_axi_awready_i    (m_axi_awready_i),
-    .m_axi_awlen_i      (m_axi_awlen_o),
-    .m_axi_wvalid_i     (m_axi_wvalid_o),
-    .m_axi_wready_i     (m_axi_wready_i),
-    .m_axi_bvalid_i     (m_axi_bvalid_i),
-    .m_axi_bready_i     (m_axi_bready_o),
-    .r_stray_i          (tb_top.axi_r_stray),
-    .b_stray_i          (tb_top.axi_b_stray),
-    .ingress_gate_en_i  (u_ingress.u_datapath_gate.en_i),
-    .fetch_gate_en_i    (u_tile_fetch.u_gate.en_i),
+bind tcn_hdr_top tcn_idle_gate_checker u_idle_gate_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .s_apb_psel_i(s_apb_psel_i),
+    .s_apb_penable_i(s_apb_penable_i),
+    .s_apb_pwrite_i(s_apb_pwrite_i),
+    .s_apb_paddr_i(s_apb_paddr_i),
+    .s_apb_pwdata_i(s_apb_pwdata_i),
+    .s_apb_pready_i(s_apb_pready_o),
+    .s_apb_pslverr_i(s_apb_pslverr_o),
+    .jc_all_halt_i(jc_all_halt),
+    .ow_jc_done_i(ow_jc_done),
+    .m_axi_arvalid_i(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_rvalid_i(m_axi_rvalid_i),
+    .m_axi_rready_i(m_axi_rready_o),
+    .m_axi_rlast_i(m_axi_rlast_i),
+    .m_axi_awvalid_i(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awlen_i(m_axi_awlen_o),
+    .m_axi_wvalid_i(m_axi_wvalid_o),
+    .m_axi_wready_i(m_axi_wready_i),
+    .m_axi_bvalid_i(m_axi_bvalid_i),
+    .m_axi_bready_i(m_axi_bready_o),
+    .r_stray_i(tb_top.axi_r_stray),
+    .b_stray_i(tb_top.axi_b_stray),
+    .ingress_gate_en_i(u_ingress.u_datapath_gate.en_i),
+    .fetch_gate_en_i(u_tile_fetch.u_gate.en_i),
     .estimator_gate_en_i(u_motion_est.u_gate.en_i),
-    .merge_gate_en_i    (u_merge.u_gate.en_i),
-    .denoise_gate_en_i  (u_denoise.u_gate.en_i),
-    .writer_gate_en_i   (u_out_write.u_gate.en_i),
-    .job_ctrl_gate_en_i (32'(`TCN_JOB_CTRL_GATE_ENABLES))
+    .merge_gate_en_i(u_merge.u_gate.en_i),
+    .denoise_gate_en_i(u_denoise.u_gate.en_i),
+    .writer_gate_en_i(u_out_write.u_gate.en_i),
+    // the record bank is left out, because it opens for a cycle to count a frame dropped between jobs
+    .job_ctrl_gate_en_i(32'({
+      u_job_ctrl.u_queue.g_entry[0].u_gate.en_i,
+      u_job_ctrl.u_queue.g_entry[1].u_gate.en_i,
+      u_job_ctrl.u_queue.g_entry[2].u_gate.en_i,
+      u_job_ctrl.u_queue.g_entry[3].u_gate.en_i,
+      u_job_ctrl.u_queue.u_ingest_gate.en_i,
+      u_job_ctrl.u_queue.u_merge_gate.en_i,
+      u_job_ctrl.u_regs.u_staging_gate.en_i,
+      u_job_ctrl.u_validate.u_gate.en_i,
+      u_out_write.u_curve.g_bank[0].u_gate.en_i,
+      u_out_write.u_curve.g_bank[1].u_gate.en_i
+    }))
 );
 
 bind tcn_hdr_top tcn_cover u_cover (

@@ -605,6 +605,8 @@ class CaseBuilder:
                 self.clear_error()
             elif "wait_reads" in step:
                 self.apb.append(f"WAIT_READS {step['wait_reads']} {self.max_cycles}")
+            elif "wait_owed" in step:
+                self.apb.append(f"WAIT_OWED {step['wait_owed']} {self.max_cycles}")
             elif "reset_access" in step:
                 self.reset_access(step)
             elif "reset" in step:

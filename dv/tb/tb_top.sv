@@ -749,6 +749,25 @@ module tb_top;
           end
         end
 
+        "WAIT_OWED": begin
+          if ($sscanf(line, "%s %d %d", command, first, second) != 3) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (u_memory.owed_write_beats() < first && cycle - start < 64'(second)) begin
+            @(posedge clk);
+          end
+          if (u_memory.owed_write_beats() < first) begin
+            fail($sformatf(
+                 "apb.txt:%0d: %0d W beats owed, never %0d",
+                 line_number,
+                 u_memory.owed_write_beats(),
+                 first
+                 ));
+          end
+        end
+
         "HALT_WAIT": begin
           if ($sscanf(line, "%s %d", command, first) != 2) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
