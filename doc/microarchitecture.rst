@@ -451,7 +451,11 @@ power ring, pin access and halo. ``tcn_sram_1p`` chooses among the one-port macr
 the register files ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``. A unit that never reads and writes in the same cycle
 uses ``tcn_sram_1p``. The wrapper holds the last read word itself, because a
-macro's output is not defined after a write or an idle cycle.
+macro's output is not defined after a write or an idle cycle. Each row of
+macros has its own clock gate, opened by that row's access (one gate per row
+of a one-port array, a write gate and a read gate per row of a register
+file), because the macros draw power on every clock edge whatever their
+enables.
 
 ``tcn_fifo`` keeps its entries in flops. ``tcn_fifo_ram`` has the same
 ports and cycle behaviour but keeps its entries in a register-file macro

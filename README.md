@@ -89,102 +89,93 @@ then `make mutants`.
 
 ## Measured results
 
-Figures come from the top-level cases run by `make test`, bit-exact against
-the reference model.
+Figures of the first group come from the top-level cases run by `make test`,
+bit-exact against the reference model.
 
 | Figure | Target | Measured | Case |
 |---|---|---|---|
 | Merge input pixels per cycle, four frames, 1024x768, alignment off | >= 1.8 | 2.662 | `throughput` |
-| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 1.997 | `throughput_aligned` |
-| AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.080 (aligned) | `throughput`, `throughput_aligned` |
+| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.553 | `throughput_aligned` |
+| Merge input pixels per cycle, four frames, 1024x768, denoiser and curve on | >= 1.8 | 2.661 | `throughput_denoise_curve` |
+| Merge input pixels per cycle, two frames, 1024x768, denoiser on | >= 1.8 | 2.345 | `throughput_denoise` |
+| AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.081 (aligned), 1.051 (denoiser and curve) | `throughput`, `throughput_aligned`, `throughput_denoise_curve` |
 | AXI bytes over ideal, aligned eight-frame burst | <= 1.12 | 1.073 | `align_burst8` |
 | AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.050 | `align_video` |
+| AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.111 | `align_three_seeds` |
 | Pixels within 1 LSB of the float model | >= 99.9% | 100% | `float_bound`, `psnr`, `throughput` |
 | Largest error against the float model | <= 4 LSB | 0.5 LSB | same |
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
-| RTL lines covered | >= 90% | 98.6% | `make coverage` |
-| RTL branches covered | >= 90% | 97.8% | `make coverage` |
-| Test plan cover points hit | all | 30 of 31 (the pyramid builder's context stall is not reached) | `make coverage` |
-| Idle gap over active dynamic power, four aligned two-exposure 128x64 video jobs, curve on, denoiser off | <= 10% | 75.0% (1,455 of 281,399 flops without VCD activity) | `make power` |
-| Active dynamic power, same jobs | none | 63.9 mW | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 5.47 uJ | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 5.53 mJ | `make power` |
-| Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | -4,224 ps (30,414 endpoints, all in the denoiser) | `make synth` |
 
-Timing is missed: see [known issues](doc/known_issues.rst) for the paths and
-the size of the synthesized design.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| RTL lines covered | >= 90% | 97.3% | `make coverage` |
+| RTL branches covered | >= 90% | 97.6% | `make coverage` |
+| Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
+| Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
+| Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | 118 ps | `make synth` |
+| Idle gap over active dynamic power | <= 10% | POWERGAP | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | POWERACTIVE | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | POWERFRAME | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | POWER4K | `make power` |
+
+The synthesis and power figures are from before placement, with ideal
+clocks. The known issues list what is short of its target.
+
+## Size
+
+`make synth` gives 598,114 standard cells, 78,474 flops and 222 RAM macros.
+The flat netlist keeps the unit in the names of flops and macros only, so
+logic cells are counted for the whole block.
+
+| Unit | Flops | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
+|---|---|---|---|---|---|
+| tcn_ingress | 9,034 | 14 | 18 | 12 | 0 |
+| tcn_job_ctrl | 14,245 | 0 | 0 | 0 | 0 |
+| tcn_tile_fetch | 6,398 | 0 | 40 | 0 | 0 |
+| tcn_motion_est | 13,430 | 0 | 32 | 10 | 0 |
+| tcn_merge | 15,142 | 0 | 16 | 24 | 2 |
+| tcn_denoise | 8,352 | 32 | 4 | 8 | 4 |
+| tcn_out_write | 11,860 | 0 | 0 | 3 | 3 |
+| top level | 13 | 0 | 0 | 0 | 0 |
+| total | 78,474 | 46 | 110 | 57 | 9 |
 
 ## Power
 
-`make power` measures the power of the synthesized netlist with register
-activity from simulation. It reuses the netlist of the last `make synth` and
-runs synthesis only when there is none, so `make synth` must be run again
-after an RTL change. The `power_video` case runs four aligned two-exposure
-128x64 video jobs with the curve on and the denoiser off, each followed by an
-idle gap longer than the job. A simulator built with `--trace` in
-`build/power/sim` plays it with `+vcd=FILE`, and the case is checked against
-the model as in `make test`.
+`make power` reads the netlist of the last `make synth` into OpenSTA with
+register activity from a simulation of `power_video`, four aligned
+two-exposure 128x64 video jobs with the curve on and the denoiser off, each
+followed by an idle gap longer than the job. The case is also checked
+against the model. `syn/power_vcd.py` cuts the VCD into an active file (the
+job windows, from push to `JOB_DONE`) and a gap file (the idle gaps), and
+`report_power` runs once on each. The target fails when the gap is above
+10% of the active dynamic power, or when any flop output or input port of
+the netlist has no activity from the VCD.
 
-`syn/power_vcd.py` cuts the VCD into two activity files. The active file
-holds the four job windows, from the push to `JOB_DONE`, and the gap file
-the three idle gaps, each laid end to end between the `MARK` cycles of the
-case. A pin whose value differs across a seam makes one transition there,
-and the script reports how many there are. The testbench memory drives random R and B payloads while their valid
-is low, which an interconnect would not do, so each AXI or AXI4-Stream
-payload input keeps its value while its valid is low. OpenSTA reads the netlist, the slow-corner libraries with the macro
-libraries, and the SDC, then runs `read_vcd` and `report_power` once per
-file. The target fails when the gap's dynamic power is above 10% of the
-active figure, and also when any flop output or input port has no activity
-from the VCD.
+Simulation names are matched to the flat netlist as follows. A flop is
+named after the RTL bit it drives, with a dot between levels and a Yosys
+suffix (bit 3 of `x_q` in `u_merge/u_window` is `u_merge.u_window.x_q[3]$_DFF_P_`).
+The script strips the suffix, finds the bit among the signals dumped under
+`tb_top.u_dut`, and writes one 1-bit variable per pin under its OpenSTA
+path, inverted on a QN pin. The exceptions are:
 
-The flat netlist names a flop after the RTL bit it drives, with a dot
-between levels and a Yosys suffix, so bit 3 of `x_q` in `u_merge/u_window`
-becomes `u_merge.u_window.x_q[3]$_DFF_P_`. The script strips the suffix,
-finds that bit among the signals dumped under `tb_top.u_dut`, and writes
-one 1-bit variable per pin named by its OpenSTA path (for example
-`u_merge.u_window.x_q[3]$_DFF_P_/QN`) under the scope `power`. A QN pin
-carries the inverted value. The other rules are:
+- An unpacked array kept in flops becomes one vector, element 0 at the
+  most significant end, or the one word of a memory with element `e` at
+  bit `e * W` upward.
+- A flop left unnamed by synthesis takes the activity of the named flop
+  with the same data, clock and reset nets. Four flops with no such twin
+  are left to OpenSTA's propagation.
+- State machines recoded one-hot are decoded from the RTL state. The bit
+  that resets to 1 is the resting state, which the gaps see exactly, and
+  the order of the others is assumed.
+- Registers of the RAM wrappers' macro path take the simulation model's
+  matching signal (read data, read enable, top address bits), which can
+  only overstate their activity.
+- AXI and AXI4-Stream payload inputs hold their value while their valid is
+  low, as an interconnect would, and tie cells have no activity.
 
-- An unpacked array that is not a memory is packed by synthesis into one
-  vector with element 0 at the most significant end. Bit `b` of element `e`
-  of an `N`-element array of `W`-bit words is bit `(N-1-e)*W + b`, with
-  `e` counted row by row.
-- A flop that synthesis leaves unnamed has the same data, clock and reset
-  nets as a named flop and takes its activity.
-- In the RAM wrappers the `g_flops` level is dropped, since the simulation
-  model has none. `hold_q` and `read_q` of the macro path take `rdata_o`
-  and the read enable, which they follow one cycle late. The row registers
-  take the address bits above the macro's own, and the one-port wrapper's
-  `read_q` takes `req_i`, which also counts writes. Both are upper bounds.
-
-Clock gates are not registers for OpenSTA, which derives the gated clock
-from the clock and the activity of the enable. Tie cells are set to zero
-activity because OpenSTA would otherwise give them the default input
-activity. RAM macros have no sequential model in their liberty files, and
-OpenSTA ignores activity on their outputs, so their read data counts as idle
-in both windows. This lowers the active figure only, and can only raise the
-gap's share.
-
-Yosys recodes state machines one-hot, which leaves the state register with
-more bits than the RTL signal, so a register with a bit index beyond the RTL
-width is decoded from the RTL state. The bit that resets to 1 stands for the
-state the machine rests in at the start of the first window, and the other
-bits for the remaining codes in rising order. That order is a guess, but the
-resting state that the gaps see is exact. Synthesis also creates a few flops
-with no name and no named twin. These take their activity from OpenSTA's
-propagation through their data logic and are listed in
-`build/power/derived.txt`.
-
-The idle gap misses its target. Of its 48.0 mW, 42.6 mW is in the ingress
-pyramid, whose RAM macros are clocked in every idle cycle and whose liberty
-files charge each clock edge whatever the enables, and 5.3 mW is in the job
-queue and registers of the job controller, which have no clock gate. The
-other units sit behind their clock gates and draw under 0.02 mW each. The
-measured run left 1,455 flops without VCD activity. Of these, 316 are in the
-merge's issue and weight arrays, which synthesis keeps as one wide memory
-word with padding, and have no mapping yet.
-
-Energy per merged frame is the active total power, dynamic and leakage,
-times the mean job window. The 3840x2160 figure scales it by the pixel
-count, taking the energy per pixel as constant at the same throughput, so
-the fixed cost of each job is scaled with the pixels.
+RAM macros have no sequential model in their liberty files, so OpenSTA
+leaves their outputs idle in both windows, which can only raise the gap's
+share. Every macro row has its own clock gate, because the liberty files
+charge each clock edge whatever the enables. Energy per merged frame is the
+active power, dynamic and leakage, times the mean job window, and the
+3840x2160 figure scales it by the pixel count.
