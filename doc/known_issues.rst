@@ -29,7 +29,7 @@ Targets missed or not measured
      - State
    * - Timing at 2.60 ns on ASAP7
      - Met only before placement. ``make synth`` gives a worst setup slack
-       of 118 ps at the slow corner with ideal clocks, no buffering and
+       of 321 ps at the slow corner with ideal clocks, no buffering and
        data pins only, because resets are unbuffered at that stage. Hold
        is not checked. Two earlier runs failed, by 252 ps in ingress and
        the merge and then by 4,224 ps in the denoiser, and those paths
@@ -83,8 +83,7 @@ Weaknesses
        carry 32 and line, column and threshold buffers 16, the merge 42, the
        estimator 42, ingress 44 and the writer 6. Many are register files
        of 128 x 64 holding narrow words, for example the estimator's G2
-       vectors at 16 bits. The design has 78,474 flops and 598,114 standard
-       cells.
+       vectors at 16 bits.
    * - Coarse search
      - A G2 block searches +/-2 around the vectors of its own G3 block and of
        the nearest G3 blocks across its column and row. When all of them lock

@@ -112,7 +112,7 @@ bit-exact against the reference model.
 | RTL branches covered | >= 90% | 97.6% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | 118 ps | `make synth` |
+| Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | 321 ps | `make synth` |
 | Idle gap over active dynamic power | <= 10% | POWERGAP | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | POWERACTIVE | `make power` |
 | Energy per merged 128x64 frame, dynamic and leakage | none | POWERFRAME | `make power` |
@@ -123,21 +123,22 @@ clocks. The known issues list what is short of its target.
 
 ## Size
 
-`make synth` gives 598,114 standard cells, 78,474 flops and 222 RAM macros.
-The flat netlist keeps the unit in the names of flops and macros only, so
-logic cells are counted for the whole block.
+`make synth` gives 597,043 standard cells, 78,738 of them flops and
+clock-gate cells, and 222 RAM macros. The flat netlist keeps the unit in the
+names of flops and macros only, so logic cells are counted for the whole
+block.
 
-| Unit | Flops | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
+| Unit | Flops and clock gates | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
 |---|---|---|---|---|---|
-| tcn_ingress | 9,034 | 14 | 18 | 12 | 0 |
+| tcn_ingress | 9,092 | 14 | 18 | 12 | 0 |
 | tcn_job_ctrl | 14,245 | 0 | 0 | 0 | 0 |
-| tcn_tile_fetch | 6,398 | 0 | 40 | 0 | 0 |
-| tcn_motion_est | 13,430 | 0 | 32 | 10 | 0 |
-| tcn_merge | 15,142 | 0 | 16 | 24 | 2 |
-| tcn_denoise | 8,352 | 32 | 4 | 8 | 4 |
-| tcn_out_write | 11,860 | 0 | 0 | 3 | 3 |
+| tcn_tile_fetch | 6,438 | 0 | 40 | 0 | 0 |
+| tcn_motion_est | 13,486 | 0 | 32 | 10 | 0 |
+| tcn_merge | 15,184 | 0 | 16 | 24 | 2 |
+| tcn_denoise | 8,416 | 32 | 4 | 8 | 4 |
+| tcn_out_write | 11,864 | 0 | 0 | 3 | 3 |
 | top level | 13 | 0 | 0 | 0 | 0 |
-| total | 78,474 | 46 | 110 | 57 | 9 |
+| total | 78,738 | 46 | 110 | 57 | 9 |
 
 ## Power
 
