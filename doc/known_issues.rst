@@ -111,9 +111,15 @@ Weaknesses
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.
    * - Denoiser rate
-     - A last-column rectangle up to 40 pixels wide takes up to 640 cycles
-       against the merge's 512 per tile for two frames, so the merge may
-       stall briefly. No top-level rate case runs with the denoiser on.
+     - An interior tile streams 40 rows of 22 pairs, 880 cycles, against
+       512 for the merge of a two-frame tile, so two-frame jobs run at the
+       denoiser's rate (2.345 input pixels per cycle in
+       ``throughput_denoise``).
+   * - Denoiser row carry
+     - The row carry holds 1.7 Mbit in 32 macros of 2048 x 39, where 22
+       would hold it. The one-port macros have no write mask, so every row
+       and lane has its own array, and rows 0 to 3 use only 20 bits of
+       each 39-bit word.
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.
