@@ -35,7 +35,14 @@ Targets missed or not measured
        the merge and then by 4,224 ps in the denoiser, and those paths
        were rebuilt.
    * - Idle gap at most 10% of active dynamic power
-     - Not measured.
+     - Missed after two measurements with ``make power``. The first, before
+       the job controller's bank gates and the macro row gates, gave 75%.
+       The second gives 16.3%: 2.20 mW in the gaps against 13.49 mW
+       active. Of the gap's power, 2.06 mW is the clocking of the ingress
+       pyramid builder's flops, which run on the free clock although the
+       ingress datapath gate already waits for the builder's idle. Moving
+       the builder behind that gate is the expected fix and has not been
+       made or measured. The RAM macros draw nothing in the gaps.
    * - AXI bytes at most 1.12 of ideal
      - Met by every case of the suite, but missed by a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so

@@ -85,7 +85,7 @@ make power   # power of the synthesized netlist from simulated activity, outside
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
-then `make mutants`.
+then `make mutants`. It took 23 minutes on 8 cores.
 
 ## Measured results
 
@@ -108,15 +108,15 @@ bit-exact against the reference model.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL lines covered | >= 90% | 97.3% | `make coverage` |
+| RTL lines covered | >= 90% | 97.5% | `make coverage` |
 | RTL branches covered | >= 90% | 97.6% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | 321 ps | `make synth` |
-| Idle gap over active dynamic power | <= 10% | POWERGAP | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | POWERACTIVE | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | POWERFRAME | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | POWER4K | `make power` |
+| Idle gap over active dynamic power | <= 10% | 16.3% (missed, see known issues) | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 13.5 mW (2.2 mW in the gap) | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 1.94 uJ (0.60 uJ dynamic) | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 1.96 mJ (0.61 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
 clocks. The known issues list what is short of its target.
