@@ -340,10 +340,10 @@ when any instance of its module reaches it.
      - Measured
    * - Lines
      - 90%
-     - 98.6% (1296 of 1314)
+     - 97.5% (1350 of 1384)
    * - Branches
      - 90%
-     - 97.8% (1379 of 1410)
+     - 97.6% (1450 of 1486)
 
 Waived lines are listed with a reason each beside the coverage target, and
 only lines that cannot be reached by design are waived (defaults of case
