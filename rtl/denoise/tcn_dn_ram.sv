@@ -53,6 +53,7 @@ module tcn_dn_ram #(
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (write_q),
+      .wlane_i(1'b1),
       .waddr_i(write_address_q),
       .wdata_i(write_data_q),
       .re_i   (read_q),

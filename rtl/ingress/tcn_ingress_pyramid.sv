@@ -306,6 +306,7 @@ module tcn_ingress_pyramid
   ) u_line_ram (
       .clk_i  (clk_i),
       .we_i   (line_write),
+      .wlane_i(1'b1),
       .waddr_i(line_waddr),
       .wdata_i(line_wdata),
       .re_i   (line_read),

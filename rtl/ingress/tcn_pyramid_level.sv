@@ -199,6 +199,7 @@ module tcn_pyramid_level
   ) u_acc_ram (
       .clk_i  (clk_i),
       .we_i   (acc_write),
+      .wlane_i(1'b1),
       .waddr_i(acc_waddr),
       .wdata_i(acc_wdata),
       .re_i   (acc_read),

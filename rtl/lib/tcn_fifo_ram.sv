@@ -122,6 +122,7 @@ module tcn_fifo_ram #(
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (ram_write),
+      .wlane_i(1'b1),
       .waddr_i(write_ptr_q),
       .wdata_i(in_data_i),
       .re_i   (ram_read),

@@ -90,6 +90,7 @@ module tcn_merge_accum
     ) u_bank (
         .clk_i  (clk_i),
         .we_i   (write_en[h]),
+        .wlane_i(1'b1),
         .waddr_i(write_a3.addr),
         .wdata_i(write_a3.data),
         .re_i   (read_en[h]),

@@ -84,6 +84,7 @@ module tcn_merge_out_fifo
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (push),
+      .wlane_i(1'b1),
       .waddr_i(write_ptr_q),
       .wdata_i(in_data_i),
       .re_i   (read),

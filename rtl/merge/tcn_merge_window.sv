@@ -267,6 +267,7 @@ module tcn_merge_window
     ) u_ref_bank (
         .clk_i  (clk_i),
         .we_i   (write_en && loading_ref),
+        .wlane_i(1'b1),
         .waddr_i(write_addr),
         .wdata_i(win_i.px),
         .re_i   (read_en[b]),
@@ -281,6 +282,7 @@ module tcn_merge_window
     ) u_alt_bank (
         .clk_i  (clk_i),
         .we_i   (write_en && !loading_ref),
+        .wlane_i(1'b1),
         .waddr_i(write_addr),
         .wdata_i(win_i.px),
         .re_i   (read_en[b]),

@@ -313,6 +313,7 @@ module tcn_me_reader
   ) u_kept_beats (
       .clk_i  (clk_i),
       .we_i   (extract_q && load_q.keep),
+      .wlane_i(1'b1),
       .waddr_i({load_q.frame, extract_row_q}),
       .wdata_i(kept_wdata),
       .re_i   (load_q.reuse),

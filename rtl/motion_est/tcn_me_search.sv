@@ -209,6 +209,7 @@ module tcn_me_search
   ) u_ref_low (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || !write_row_i[0])),
+      .wlane_i(1'b1),
       .waddr_i({write_bank_i, ref_waddr}),
       .wdata_i(write_data_i[HALF_LANES-1:0]),
       .re_i   (issue),
@@ -222,6 +223,7 @@ module tcn_me_search
   ) u_ref_high (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || write_row_i[0])),
+      .wlane_i(1'b1),
       .waddr_i({write_bank_i, ref_waddr}),
       .wdata_i(write_wide_i ? write_data_i[LANES-1:HALF_LANES] : write_data_i[HALF_LANES-1:0]),
       .re_i   (issue),
@@ -239,6 +241,7 @@ module tcn_me_search
   ) u_alt_even (
       .clk_i  (clk_i),
       .we_i   (alt_write && !write_row_i[0]),
+      .wlane_i(1'b1),
       .waddr_i({write_bank_i, write_row_i[ROW_W-1:1]}),
       .wdata_i(write_data_i),
       .re_i   (issue),
@@ -252,6 +255,7 @@ module tcn_me_search
   ) u_alt_odd (
       .clk_i  (clk_i),
       .we_i   (alt_write && write_row_i[0]),
+      .wlane_i(1'b1),
       .waddr_i({write_bank_i, write_row_i[ROW_W-1:1]}),
       .wdata_i(write_data_i),
       .re_i   (issue),

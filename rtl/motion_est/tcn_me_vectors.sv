@@ -120,6 +120,7 @@ module tcn_me_vectors
   ) u_g3_vectors (
       .clk_i  (clk_i),
       .we_i   (write_i && (write_level_i == LEVEL_G3)),
+      .wlane_i(1'b1),
       .waddr_i({write_frame_i, write_block_a_i[G3SlotW-1:0], G3ColW'(write_block_b_i)}),
       .wdata_i(write_vec_i),
       .re_i   (read_i),
@@ -133,6 +134,7 @@ module tcn_me_vectors
   ) u_g2_vectors (
       .clk_i  (clk_i),
       .we_i   (write_i && (write_level_i == LEVEL_G2)),
+      .wlane_i(1'b1),
       .waddr_i({write_frame_i, write_block_a_i[0], G2ColW'(write_block_b_i)}),
       .wdata_i(write_vec_i),
       .re_i   (read_i && (read_index_i == '0)),

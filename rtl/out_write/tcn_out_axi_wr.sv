@@ -284,6 +284,7 @@ module tcn_out_axi_wr
   ) u_addr_table (
       .clk_i  (clk_i),
       .we_i   (queue_pop),
+      .wlane_i(1'b1),
       .waddr_i(free_id),
       .wdata_i(queue_head.addr),
       .re_i   (m_axi_bvalid_i),

@@ -70,6 +70,7 @@ module tcn_out_beat_fifo #(
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (push),
+      .wlane_i(1'b1),
       .waddr_i(write_pointer_q),
       .wdata_i(in_data_i),
       .re_i   (read),

@@ -238,6 +238,7 @@ module tcn_fetch_axi_rd
   ) u_reorder (
       .clk_i  (clk_i),
       .we_i   (r_beat && r_known),
+      .wlane_i(1'b1),
       .waddr_i({m_axi_rid_i, received_q[m_axi_rid_i][BURST_LEN_W-1:0]}),
       .wdata_i(m_axi_rdata_i),
       .re_i   (reorder_re),

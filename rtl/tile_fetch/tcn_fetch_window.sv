@@ -210,6 +210,7 @@ module tcn_fetch_window
   ) u_store (
       .clk_i  (clk_i),
       .we_i   (store_we_i),
+      .wlane_i(1'b1),
       .waddr_i(store_waddr_i),
       .wdata_i(store_wdata_i),
       .re_i   (read),

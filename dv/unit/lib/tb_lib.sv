@@ -115,6 +115,7 @@ module tb_sram_1r1w_case #(
   ) u_dut (
       .clk_i  (clk),
       .we_i   (we),
+      .wlane_i(1'b1),
       .waddr_i(waddr),
       .wdata_i(wdata),
       .re_i   (re),

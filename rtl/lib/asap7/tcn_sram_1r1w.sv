@@ -1,11 +1,17 @@
 module tcn_sram_1r1w #(
-    parameter  int unsigned DEPTH = 256,
-    parameter  int unsigned WIDTH = 32,
-    parameter  bit          MACRO = 1'b0,
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH     = 256,
+    parameter  int unsigned WIDTH     = 32,
+    // write lanes of WIDTH / LANES bits, each with its own enable
+    parameter  int unsigned LANES     = 1,
+    // keep read data until the next read; without it the data is valid for one cycle
+    parameter  bit          READ_HOLD = 1'b1,
+    parameter  bit          MACRO     = 1'b0,
+    localparam int unsigned AddrW     = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LaneW     = WIDTH / LANES
 ) (
     input  logic             clk_i,
     input  logic             we_i,
+    input  logic [LANES-1:0] wlane_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [WIDTH-1:0] wdata_i,
     input  logic             re_i,
@@ -27,13 +33,19 @@ module tcn_sram_1r1w #(
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned WideW = Cols * MacroWidth;
 
+  logic [WIDTH-1:0] wmask;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lanes
+    assign wmask[lane*LaneW+:LaneW] = {LaneW{wlane_i[lane]}};
+  end
+
   if (UseFlops) begin : g_flops
 
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+        mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask) | (wdata_i & wmask);
       end
     end
 
@@ -51,10 +63,9 @@ module tcn_sram_1r1w #(
     logic [      RowW-1:0]            write_row;
     logic [      RowW-1:0]            read_row;
     logic [      RowW-1:0]            read_row_q;
-    logic                             read_q;
     logic [     WideW-1:0]            wdata_wide;
+    logic [     WideW-1:0]            wmask_wide;
     logic [      Rows-1:0][WideW-1:0] rdata_rows;
-    logic [     WIDTH-1:0]            hold_q;
 
     // macro columns past WIDTH are padding
     /* verilator lint_off UNUSEDSIGNAL */
@@ -64,6 +75,7 @@ module tcn_sram_1r1w #(
     assign macro_waddr = MacroAddrW'(waddr_i);
     assign macro_raddr = MacroAddrW'(raddr_i);
     assign wdata_wide  = WideW'(wdata_i);
+    assign wmask_wide  = WideW'(wmask);
 
     if (Rows > 1) begin : g_row
       assign write_row = RowW'(waddr_i >> MacroAddrW);
@@ -101,9 +113,11 @@ module tcn_sram_1r1w #(
 
       for (genvar c = 0; c < Cols; c++) begin : g_cols
         logic [MacroWidth-1:0] wd;
+        logic [MacroWidth-1:0] wm;
         logic [MacroWidth-1:0] rd;
 
         assign wd = wdata_wide[c*MacroWidth+:MacroWidth];
+        assign wm = wmask_wide[c*MacroWidth+:MacroWidth];
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
         case (Macro)
@@ -113,7 +127,7 @@ module tcn_sram_1r1w #(
                 .wen_in   (write_enable),
                 .waddr_in (macro_waddr),
                 .wdata_in (wd),
-                .wmask_in ({MacroWidth{1'b1}}),
+                .wmask_in (wm),
                 .rclk     (read_clk),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),
@@ -126,7 +140,7 @@ module tcn_sram_1r1w #(
                 .wen_in   (write_enable),
                 .waddr_in (macro_waddr),
                 .wdata_in (wd),
-                .wmask_in ({MacroWidth{1'b1}}),
+                .wmask_in (wm),
                 .rclk     (read_clk),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),
@@ -140,7 +154,7 @@ module tcn_sram_1r1w #(
                 .wen_in   (write_enable),
                 .waddr_in (macro_waddr),
                 .wdata_in (wd),
-                .wmask_in ({MacroWidth{1'b1}}),
+                .wmask_in (wm),
                 .rclk     (read_clk),
                 .ren_in   (read_enable),
                 .raddr_in (macro_raddr),
@@ -151,27 +165,35 @@ module tcn_sram_1r1w #(
       end
     end
 
-    // read data holds until the next read
-    always_ff @(posedge clk_i) begin
-      if (re_i || read_q) begin
-        read_q <= re_i;
-      end
-    end
-
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         read_row_q <= read_row;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (read_q) begin
-        hold_q <= rdata_wide[WIDTH-1:0];
-      end
-    end
-
     assign rdata_wide = rdata_rows[read_row_q];
-    assign rdata_o    = read_q ? rdata_wide[WIDTH-1:0] : hold_q;
+
+    // read data holds until the next read
+    if (READ_HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i || read_q) begin
+          read_q <= re_i;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          hold_q <= rdata_wide[WIDTH-1:0];
+        end
+      end
+
+      assign rdata_o = read_q ? rdata_wide[WIDTH-1:0] : hold_q;
+    end else begin : g_no_hold
+      assign rdata_o = rdata_wide[WIDTH-1:0];
+    end
 
   end
 
