@@ -32,6 +32,8 @@ module tcn_pyramid_level
   localparam int unsigned HsumW = GRAY_W + 4;
   localparam int unsigned AccW = GRAY_W + 8;
   localparam int unsigned AccAddrW = $clog2(MAX_OUT_WIDTH);
+  localparam int unsigned AccLanes = 2;
+  localparam int unsigned AccIndexW = AccAddrW - 1;
   localparam int unsigned TapWeightW = 4;
   localparam int unsigned NormShift = 8;
   localparam logic [AccW-1:0] NormRound = AccW'(1 << (NormShift - 1));
@@ -78,10 +80,12 @@ module tcn_pyramid_level
   position_t                              position_h3;
 
   logic                                   acc_read;
-  logic      [  AccAddrW-1:0]             acc_raddr;
+  logic      [ AccIndexW-1:0]             acc_raddr;
+  logic      [  AccLanes-1:0][  AccW-1:0] acc_rword;
   logic      [      AccW-1:0]             acc_rdata;
   logic                                   acc_write;
-  logic      [  AccAddrW-1:0]             acc_waddr;
+  logic      [  AccLanes-1:0]             acc_wlane;
+  logic      [ AccIndexW-1:0]             acc_waddr;
   logic      [      AccW-1:0]             acc_wdata;
 
   logic      [TapWeightW-1:0]             weight_h3;
@@ -186,26 +190,32 @@ module tcn_pyramid_level
     end
   end
 
-  // column accumulators
+  // column accumulators, two per word
+  // columns c and c + 2 share a word, not c and c + 1. the last two columns of a row can be
+  // emitted three cycles apart, which would put the read of one on the write of the other.
   assign acc_read  = valid_h2 && (position_h2.row != '0);
-  assign acc_raddr = AccAddrW'(position_h2.col);
+  assign acc_raddr = {position_h2.col[AccAddrW-1:2], position_h2.col[0]};
   assign acc_write = valid_v2 && !position_v2.row_last;
-  assign acc_waddr = AccAddrW'(position_v2.col);
+  assign acc_waddr = {position_v2.col[AccAddrW-1:2], position_v2.col[0]};
+  assign acc_wlane = {position_v2.col[1], !position_v2.col[1]};
   assign acc_wdata = window_end_v2 ? AccW'(hsum_v2) : total_v2;
 
   tcn_sram_1r1w #(
-      .DEPTH(MAX_OUT_WIDTH),
-      .WIDTH(AccW)
+      .DEPTH(MAX_OUT_WIDTH / AccLanes),
+      .WIDTH(AccLanes * AccW),
+      .LANES(AccLanes)
   ) u_acc_ram (
       .clk_i  (clk_i),
       .we_i   (acc_write),
-      .wlane_i(1'b1),
+      .wlane_i(acc_wlane),
       .waddr_i(acc_waddr),
-      .wdata_i(acc_wdata),
+      .wdata_i({AccLanes{acc_wdata}}),
       .re_i   (acc_read),
       .raddr_i(acc_raddr),
-      .rdata_o(acc_rdata)
+      .rdata_o(acc_rword)
   );
+
+  assign acc_rdata = acc_rword[position_h3.col[1]];
 
   // vertical taps
   assign weight_h3 = row_weight(
