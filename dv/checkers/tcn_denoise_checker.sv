@@ -21,9 +21,9 @@ module tcn_denoise_checker
     // last merge pixel of the streamed tile
     input logic tile_end,
 
-    // row carry groups
-    input logic [7:0] row_read,
-    input logic [7:0] row_write,
+    // row carry macro groups, the own word of each row and then the three shared words
+    input logic [10:0] row_read,
+    input logic [10:0] row_write,
 
     // output buffering
     input logic       out_push,
@@ -132,7 +132,7 @@ module tcn_denoise_checker
   a_tile_last :
   assert property (enable_q && mg_dn_px_valid_i && dn_mg_px_ready_o |-> mg_dn_px_i.last == tile_end);
 
-  // a row carry group is never read and written in one cycle
+  // a row carry macro group is never read and written in one cycle
   a_row_carry_port :
   assert property ((row_read & row_write) == '0);
 
@@ -171,24 +171,30 @@ bind tcn_denoise tcn_denoise_checker u_checker (
     .tile_end((u_seq.row_q == u_seq.geometry_q.row_input_last)
               && (u_seq.pair_q == u_seq.geometry_q.pair_input_last)),
     .row_read({
-      u_store.g_row_carry[7].read,
-      u_store.g_row_carry[6].read,
-      u_store.g_row_carry[5].read,
-      u_store.g_row_carry[4].read,
-      u_store.g_row_carry[3].read,
-      u_store.g_row_carry[2].read,
-      u_store.g_row_carry[1].read,
-      u_store.g_row_carry[0].read
+      u_store.g_shared_words[2].read,
+      u_store.g_shared_words[1].read,
+      u_store.g_shared_words[0].read,
+      u_store.g_own_words[7].read,
+      u_store.g_own_words[6].read,
+      u_store.g_own_words[5].read,
+      u_store.g_own_words[4].read,
+      u_store.g_own_words[3].read,
+      u_store.g_own_words[2].read,
+      u_store.g_own_words[1].read,
+      u_store.g_own_words[0].read
     }),
     .row_write({
-      u_store.g_row_carry[7].write,
-      u_store.g_row_carry[6].write,
-      u_store.g_row_carry[5].write,
-      u_store.g_row_carry[4].write,
-      u_store.g_row_carry[3].write,
-      u_store.g_row_carry[2].write,
-      u_store.g_row_carry[1].write,
-      u_store.g_row_carry[0].write
+      u_store.g_shared_words[2].write,
+      u_store.g_shared_words[1].write,
+      u_store.g_shared_words[0].write,
+      u_store.g_own_words[7].write,
+      u_store.g_own_words[6].write,
+      u_store.g_own_words[5].write,
+      u_store.g_own_words[4].write,
+      u_store.g_own_words[3].write,
+      u_store.g_own_words[2].write,
+      u_store.g_own_words[1].write,
+      u_store.g_own_words[0].write
     }),
     .out_push(out_push),
     .out_count(out_count),
