@@ -164,3 +164,16 @@ the failing case, its severity, the change made, and the test that covers it.
      - low
      - None needed. The fetcher delivers five aligned words per row.
      - ``unit/tile_fetch``
+   * - 20
+     - The register files' bit write mask is left unused, so an array of
+       narrow words takes whole macro words. The pyramid accumulators use
+       24 of 64 bits in 10 register files, and the row carry's value rows 20
+       of 39 bits in 32 one-port macros.
+     - low
+     - ``tcn_sram_1r1w`` has write lanes. Pyramid accumulators for columns
+       ``c`` and ``c + 2`` share a word, in 5 register files. The row carry
+       keeps each row's low 39 bits in a word of its own and the rest in
+       three shared words, each written once from a hold, in 22 macros.
+     - ``pyramid``, ``stall_pyramid_narrow``, ``align_edges``,
+       ``throughput_aligned``, ``unit/denoise``, ``denoise_widths``,
+       ``denoise_steps_phases``, ``throughput_denoise``

@@ -85,12 +85,18 @@ Weaknesses
    * - Weakness
      - Detail
    * - Macro count
-     - ``make synth`` places 222 RAM macros, where tens were planned: the
-       fetcher's row store 36 (``fakeregfile_128x64``), the denoiser's row
-       carry 32 and line, column and threshold buffers 16, the merge 42, the
-       estimator 42, ingress 44 and the writer 6. Many are register files
-       of 128 x 64 holding narrow words, for example the estimator's G2
-       vectors at 16 bits.
+     - The elaborated synthesis build holds 207 RAM macros, where tens
+       were planned. They were counted by type under each unit after Yosys
+       read it with read_slang and flattened it. The fetcher has 40 (its
+       row store 36, its reorder buffer 4), the merge 42, the estimator 42,
+       ingress 39, the denoiser 38 (the row carry 22, the line, column and
+       threshold buffers 16) and the writer 6. Apart from the estimator's
+       vector stores, every register-file array uses more than half of
+       each macro word, so write lanes would not shrink it further. The
+       ingress defect line buffers are 14 one-port macros whose 24-bit
+       words use 24 of 39 bits, and they are not packed. ``make synth``
+       placed 222 macros before the pyramid accumulators and the row carry
+       were packed.
    * - Coarse search
      - A G2 block searches +/-2 around the vectors of its own G3 block and of
        the nearest G3 blocks across its column and row. When all of them lock
@@ -106,8 +112,10 @@ Weaknesses
        With ``MARGIN`` above a tile's texture contrast, one wrong vector can
        carry along a row.
    * - Fetch row store size
-     - The fetcher's row store is 295 kbit of 1R1W RAM, about twice the
-       planned size, and maps to many small register-file macros on ASAP7.
+     - The fetcher's row store is 2,304 words of 128 bits (295 kbit) of 1R1W
+       RAM, about twice the planned size, in 36 register files of 128 x 64.
+       It uses every bit of its words, so write lanes do not shrink it, and
+       only a smaller depth would.
    * - Estimator stores
      - The G3 and G2 vector stores (1,024 and 2,048 words of 16 bits) and the
        even and odd alternate-row buffers (32 words of 320 bits each) map to
@@ -123,10 +131,10 @@ Weaknesses
        denoiser's rate (2.345 input pixels per cycle in
        ``throughput_denoise``).
    * - Denoiser row carry
-     - The row carry holds 1.7 Mbit in 32 macros of 2048 x 39, where 22
-       would hold it. The one-port macros have no write mask, so every row
-       and lane has its own array, and rows 0 to 3 use only 20 bits of
-       each 39-bit word.
+     - The row carry holds 1.7 Mbit in 22 macros of 2048 x 39, the fewest
+       that can hold it. The packing costs a 464-bit hold in flops for the
+       upper bits of rows 32 to 36 until their shared word is written, and
+       the shared word of row 7 leaves 13 of its 39 bits unused.
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.

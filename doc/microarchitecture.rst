@@ -192,19 +192,56 @@ Stores
        next tile of the row reads as its pairs 0 to 5. Halves alternate
        with the tile column's parity.
    * - row carry
-     - 8 rows x 2 lanes x 4096 words, one-port
-     - 32 of 2048 x 39
+     - 11 x 4096 words of up to 39 bits, one-port
+     - 22 of 2048 x 39
      - Rows 32 to 39 of every tile, read back as rows 0 to 7 of the tile
-       below. Rows 0 to 3 hold values (20 bits), and rows 4 to 7, which
-       are centers of the next rectangle, also their weight sums (32
-       bits).
+       below. Rows 0 to 3 hold the values of a pair (40 bits), and rows 4
+       to 7, which are centers of the next rectangle, also their weight
+       sums (64 bits).
+
+A row carry address holds one pair of each of the eight rows, 416 bits in
+all. Each row keeps its low 39 bits in a word of its own, and the bits above
+them (1 of a value row, 25 of a center row) are packed in three shared
+words. The upper bits of a row are its second lane's top bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 44 24
+
+   * - Shared word
+     - Written in row
+     - Bits, high to low
+     - Read in rows
+   * - row 5
+     - 37
+     - row 5 (25), row 4 bits 13 to 0 (14)
+     - 4 and 5
+   * - row 6
+     - 38
+     - row 6 (25), row 4 bits 24 to 14 (11), rows 2, 1 and 0 (1 each)
+     - 0, 1, 2, 4 and 6
+   * - row 7
+     - 39
+     - row 7 (25), row 3 (1)
+     - 3 and 7
+
+The one-port macros have no write mask, so a shared word is written once,
+together with the last row it holds. Until then the upper bits of rows 32 to
+36 wait in a 16 x 29 bit hold in flops, indexed by the pair within the tile,
+and rows 37 to 39 read them back as they write the same pair. The old contents of a shared word need not be kept, because the
+tile's own reads in rows 0 to 7 have taken them before row 32.
 
 Every macro has its own registered read and write enables, addresses and
-write data, so no net drives more than one macro group. A row carry group is
-read in rows 0 to 7 and written in rows 32 to 39 of a tile, so its read and
-write never meet in a cycle. Line buffer and threshold writes land 4 and 16
-cycles after their slot issues, well before any later slot reads the same
-word, since a row has at least nine slots.
+write data, so no net drives more than one macro group. A row carry read
+reaches its macro one cycle after its slot issues and a write four cycles
+after, so the two meet only when the reading slot issues three cycles after
+the writing one. The row carry is read in rows 0 to 7 and written in rows 32
+to 39 of a tile, so that can happen only between the last rows of one tile
+and the first row of the next. No macro written in row 39 is read in row 0,
+and row 39 has at least nine slots, so no macro is read and written in one
+cycle. Line buffer and threshold writes land 4 and 16 cycles after their
+slot issues, well before any later slot reads the same word, since a row has
+at least nine slots.
 
 Pipeline
 ~~~~~~~~
@@ -456,6 +493,20 @@ macros has its own clock gate, opened by that row's access (one gate per row
 of a one-port array, a write gate and a read gate per row of a register
 file), because the macros draw power on every clock edge whatever their
 enables.
+
+``tcn_sram_1r1w`` has ``LANES`` write lanes of ``WIDTH / LANES`` bits, each
+written only while its bit of ``wlane_i`` and the write enable are set. On
+ASAP7 they drive the register files' bit write mask. An array of words
+narrower than half a macro word keeps several entries in one word and writes
+each through its own lane. The pyramid builder's column accumulators (24
+bits, 1,024 at G2 and 256 at G3) are kept two to a word, columns ``c`` and
+``c + 2`` together. Adjacent columns are not paired, because the last two
+columns of a row can be emitted three cycles apart, the distance from an
+accumulator's read to its write, and one column's read would then meet the
+other's write in the same word. Columns two apart are emitted at least five
+cycles apart. The other register-file arrays of the
+ingress, the fetcher, the merge, the denoiser and the writer use more than
+half of each macro word and keep one entry per word.
 
 ``tcn_fifo`` keeps its entries in flops. ``tcn_fifo_ram`` has the same
 ports and cycle behaviour but keeps its entries in a register-file macro
