@@ -186,6 +186,23 @@ class Checker:
                     value = self.results.get(f"reset_{n}_{figure}", -1)
                     self.report(f"reset {n} {figure.replace('_', ' ')} outstanding", value,
                                 f">= {spec[key]}", value >= spec[key])
+            if "min_stream_beats" in spec:
+                value = self.results.get(f"reset_{n}_stream_beats", -1)
+                self.report(f"reset {n} stream beats still to send", value,
+                            f">= {spec['min_stream_beats']}", value >= spec["min_stream_beats"])
+            if "merging" in spec:
+                value = self.results.get(f"reset_{n}_merging", -1)
+                self.report(f"reset {n} while a merge runs", value, int(spec["merging"]),
+                            value == int(spec["merging"]))
+
+    def check_on_start(self, spec):
+        waits = [value for key, value in self.results.items()
+                 if key.startswith("on_start_") and key.endswith("_wait")]
+        self.report("streams held for an ingest start", len(waits), f">= {spec.get('count', 1)}",
+                    len(waits) >= spec.get("count", 1))
+        for n, wait in enumerate(waits):
+            self.report(f"stream {n} edges to its first beat", wait,
+                        f"<= {spec['max_wait']}", wait <= spec["max_wait"])
 
     def check_denoise(self, spec):
         n = spec.get("job", 0)
@@ -253,6 +270,9 @@ class Checker:
             elif name == "resets":
                 if not self.model_only:
                     self.check_resets(spec)
+            elif name == "on_start":
+                if not self.model_only:
+                    self.check_on_start(spec)
             else:
                 self.report(f"unknown check {name}", "-", "-", False)
         print(f"{self.passed} passed, {self.failed} failed")

@@ -53,6 +53,11 @@ def per_frame(value, frames, channels=False):
     return list(value)
 
 
+def start_beats(items):
+    return sum(int(np.count_nonzero(item.tuser & 1)) for item in items
+               if isinstance(item, model.Beats))
+
+
 def buffers(desc):
     lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
     cols, rows = model.tile_grid(desc)
@@ -298,6 +303,8 @@ class CaseBuilder:
         self.halt_causes = 0
         self.resets = 0
         self.probe_strays = False
+        self.starts_streamed = 0
+        self.held_stream = None
         self.max_cycles = self.case.get("config", {}).get("max_cycles", self.estimate_cycles())
 
     def estimate_cycles(self):
@@ -333,6 +340,9 @@ class CaseBuilder:
         if "code" in step and step["code"] != outcome.code:
             raise ValueError(f"push of job {job.index} gives code {outcome.code}, "
                              f"case expects {step['code']}")
+        if self.held_stream is not None:
+            self.model.stream(self.held_stream)
+            self.held_stream = None
         r = self.regs
         self.apb.append(f"# push job {job.index} id {desc.job_id:04x}")
         for address, value in desc.register_writes(r):
@@ -406,9 +416,13 @@ class CaseBuilder:
         writer = StreamWriter(self.rng, step.get("junk", self.case.get("junk_bits", False)),
                               step.get("beat_gap_pct", self.case.get("beat_gap_pct", 0)))
         writer.gap(step.get("lead_gap", LEAD_GAP))
+        pushes = []
         for n, item in enumerate(step["stream"]):
             if "gap" in item:
                 writer.gap(item["gap"])
+                continue
+            if "push" in item:
+                pushes.append((len(writer.items), item))
                 continue
             if "junk_lines" in item:
                 width = self.jobs[0].desc.width
@@ -422,10 +436,31 @@ class CaseBuilder:
                 writer.gap(item.get("frame_gap", FRAME_GAP))
             writer.frame(job.raw[capture], exposure, item.get("faults", []),
                          item.get("line_gap", self.case.get("line_gap", 0)))
-        self.model.stream(writer.items)
         index = len(self.streams)
         self.streams.append(writer)
+
+        # the model takes a held stream as following the next push
+        if "on_ingest_start" in step:
+            if step.get("wait", True) or pushes or self.held_stream is not None:
+                raise ValueError("a stream held for an ingest start neither waits nor pushes")
+            self.held_stream = writer.items
+            self.starts_streamed += start_beats(writer.items)
+            self.apb.append(f"STREAM_ON_START {step['on_ingest_start']} {index}")
+            return
+
+        # A push inside the stream lands while the block holds off the frame that follows,
+        # which the case arranges by padding a short frame, so the model can place the push.
         self.apb.append(f"STREAM {index}")
+        played = 0
+        for position, item in pushes:
+            self.model.stream(writer.items[played:position])
+            self.starts_streamed += start_beats(writer.items[played:position])
+            self.apb.append(f"WAIT_STREAM_HELD {self.starts_streamed + 1} {self.max_cycles}")
+            self.push(item)
+            self.apb.append("CHECK_STREAM_HELD")
+            played = position
+        self.model.stream(writer.items[played:])
+        self.starts_streamed += start_beats(writer.items[played:])
         if step.get("wait", True):
             self.apb.append("STREAM_WAIT")
 
@@ -564,6 +599,7 @@ class CaseBuilder:
         writer.items.append(model.Beats(np.array([RESET_PROBE_BEAT], np.uint32),
                                         np.array([1], np.uint8), np.array([1], np.uint8)))
         self.model.stream(writer.items)
+        self.starts_streamed += 1
         index = len(self.streams)
         self.streams.append(writer)
         self.apb.append(f"RESET_ACCESS {step['reset_access']} {index}")
@@ -630,6 +666,8 @@ class CaseBuilder:
             else:
                 raise KeyError(f"unknown step {step}")
 
+        if self.held_stream is not None:
+            raise ValueError("a stream held for an ingest start has no push after it")
         accepted = len(self.model.accepted)
         if len(self.model.results) + len(self.model.dropped) != accepted:
             raise ValueError("every accepted job must be waited for or halted in the timeline")

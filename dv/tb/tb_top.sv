@@ -117,6 +117,7 @@ module tb_top;
     bit merging;
     int unsigned late_requests;
     int unsigned late_strobes;
+    int unsigned stream_beats;
   } halt_record_t;
 
   halt_record_t halts[$];
@@ -136,6 +137,14 @@ module tb_top;
   // first cycles after a reset
   int unsigned edges_since_reset;
   bit access_check_armed;
+
+  // stream held until an ingest start
+  logic source_hold;
+  bit stream_held;
+  int unsigned hold_count;
+  int unsigned ingest_start_count;
+  longint unsigned release_cycles[$];
+  longint unsigned first_beat_cycles[$];
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -231,6 +240,7 @@ module tb_top;
   tcn_tb_pixel_source u_source (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .hold_i         (source_hold),
       .s_axis_tvalid_o(s_axis_tvalid),
       .s_axis_tready_i(s_axis_tready),
       .s_axis_tdata_o (s_axis_tdata),
@@ -270,7 +280,8 @@ module tb_top;
         owed_beats: u_memory.owed_write_beats(),
         merging: merge_active,
         late_requests: 0,
-        late_strobes: 0
+        late_strobes: 0,
+        stream_beats: 0
     };
     if (by_error) begin
       halt_now.start = u_memory.first_error.cycle;
@@ -294,7 +305,17 @@ module tb_top;
       irq_previous = 1'b0;
     end else begin
       // stage probes
-      if (u_dut.jc_in_start) ingest_starts.push_back(cycle);
+      if (u_dut.jc_in_start) begin
+        ingest_starts.push_back(cycle);
+        ingest_start_count++;
+        if (stream_held && ingest_start_count >= hold_count) begin
+          stream_held = 1'b0;
+          release_cycles.push_back(cycle);
+        end
+      end
+      if (s_axis_tvalid && s_axis_tready && first_beat_cycles.size() < release_cycles.size()) begin
+        first_beat_cycles.push_back(cycle);
+      end
       if (u_dut.jc_mg_start) begin
         merge_starts.push_back(cycle);
         merge_active = 1'b1;
@@ -345,6 +366,12 @@ module tb_top;
     end
   end
 
+  // the first beat goes out at the edge that ends the cycle of the named start
+  always_comb begin
+    source_hold = stream_held && ingest_start_count < hold_count &&
+        !(u_dut.jc_in_start && ingest_start_count + 1 == hold_count);
+  end
+
   // outputs are quiet in reset. In the first cycle after it every ready is high, and the
   // transfers offered at the next edge are taken.
   always @(posedge clk) begin
@@ -366,6 +393,16 @@ module tb_top;
       end
     end else begin
       edges_since_reset++;
+      if (access_check_armed && edges_since_reset <= 2 &&
+          (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid)) begin
+        fail($sformatf(
+             "request %0d cycles after reset with no job: arvalid %0b awvalid %0b wvalid %0b",
+             edges_since_reset,
+             m_axi_arvalid,
+             m_axi_awvalid,
+             m_axi_wvalid
+             ));
+      end
       if (access_check_armed && edges_since_reset == 1) begin
         if (!s_axis_tready || !m_axi_rready || !m_axi_bready) begin
           fail($sformatf(
@@ -452,7 +489,7 @@ module tb_top;
                      reads: u_memory.reads.size(),
                      writes: u_memory.writes.size() + u_memory.responses.size(),
                      owed_beats: u_memory.owed_write_beats(), merging: merge_active,
-                     late_requests: 0, late_strobes: 0});
+                     late_requests: 0, late_strobes: 0, stream_beats: u_source.beats_left()});
   endfunction
 
   task automatic apply_reset(int unsigned cycles);
@@ -578,8 +615,8 @@ module tb_top;
       if ((merge ? merge_starts.size() : ingest_starts.size()) >= count) after++;
     end
     if (after == 0) begin
-      fail($sformatf("%s start %0d not seen within %0d cycles", merge ? "merge" : "ingest", count,
-                     timeout));
+      fail($sformatf(
+           "%s start %0d not seen within %0d cycles", merge ? "merge" : "ingest", count, timeout));
       return;
     end
     started_at = merge ? merge_starts[count-1] : ingest_starts[count-1];
@@ -614,6 +651,7 @@ module tb_top;
     logic [31:0] fourth;
     logic [APB_DATA_W-1:0] data;
     longint unsigned start;
+    longint unsigned held_beat;
     bit ok;
     bit matched;
 
@@ -710,6 +748,45 @@ module tb_top;
           if (problems != 0) fail($sformatf("stream_%0d.txt has %0d bad lines", first, problems));
         end
 
+        "STREAM_ON_START": begin
+          if ($sscanf(line, "%s %d %d", command, first, second) != 3) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          if (u_source.busy() || ingest_start_count >= first) begin
+            fail($sformatf(
+                 "apb.txt:%0d: source busy or ingest start %0d already seen", line_number, first));
+            continue;
+          end
+          hold_count  = first;
+          stream_held = 1'b1;
+          u_source.append_file($sformatf("%s/stream_%0d.txt", case_dir, second), problems);
+          if (problems != 0) fail($sformatf("stream_%0d.txt has %0d bad lines", second, problems));
+        end
+
+        "WAIT_STREAM_HELD": begin
+          if ($sscanf(line, "%s %d %d", command, first, second) != 3) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (!(u_source.starts_sent == 64'(first) && u_source.presenting && !s_axis_tready) &&
+                 cycle - start < 64'(second)) begin
+            @(posedge clk);
+          end
+          held_beat = u_source.beats_sent;
+          if (u_source.starts_sent != 64'(first) || !u_source.presenting || s_axis_tready) begin
+            fail($sformatf(
+                 "apb.txt:%0d: stream never held after start of frame %0d", line_number, first));
+          end
+        end
+
+        "CHECK_STREAM_HELD": begin
+          if (!u_source.presenting || u_source.beats_sent != held_beat) begin
+            fail($sformatf("apb.txt:%0d: the held beat was taken before this point", line_number));
+          end
+        end
+
         "STREAM_WAIT": begin
           while (u_source.busy()) @(posedge clk);
         end
@@ -788,8 +865,9 @@ module tb_top;
         end
 
         "WE_UNTIL": begin
-          if ($sscanf(line, "%s %s %d %h %h %d", command, name, first, second, third, fourth) != 6 ||
-              !(name inside {"ingest", "merge"})) begin
+          if ($sscanf(
+                  line, "%s %s %d %h %h %d", command, name, first, second, third, fourth
+              ) != 6 || !(name inside {"ingest", "merge"})) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
             continue;
           end
@@ -848,6 +926,9 @@ module tb_top;
     foreach (merge_starts[i]) $fwrite(fd, "merge_start_%0d %0d\n", i, merge_starts[i]);
     foreach (merge_dones[i]) $fwrite(fd, "merge_done_%0d %0d\n", i, merge_dones[i]);
     foreach (until_offsets[i]) $fwrite(fd, "until_%0d_offset %0d\n", i, until_offsets[i]);
+    foreach (first_beat_cycles[i]) begin
+      $fwrite(fd, "on_start_%0d_wait %0d\n", i, first_beat_cycles[i] - release_cycles[i]);
+    end
     if (u_memory.strays_total != 0) $fwrite(fd, "strays %0d\n", u_memory.strays_total);
     foreach (halts[i]) begin
       $fwrite(fd, "halt_%0d_cause %s\n", i, halts[i].by_error ? "error" : "abort");
@@ -868,6 +949,7 @@ module tb_top;
       $fwrite(fd, "reset_%0d_writes %0d\n", i, resets[i].writes);
       $fwrite(fd, "reset_%0d_owed_beats %0d\n", i, resets[i].owed_beats);
       $fwrite(fd, "reset_%0d_merging %0d\n", i, resets[i].merging);
+      $fwrite(fd, "reset_%0d_stream_beats %0d\n", i, resets[i].stream_beats);
     end
     $fwrite(fd, "axi_errors %0d\n", u_memory.error_responses);
     $fwrite(fd, "mismatches %0d\n", mismatches);
@@ -888,9 +970,15 @@ module tb_top;
       @(posedge clk);
       waited++;
       if (waited == UnitsIdleCycles) begin
-        fail($sformatf("units not idle %0d cycles after the last job: in %0b tf %0b ow %0b mg %0b me %0b",
-                       waited, u_dut.in_jc_idle, u_dut.tf_jc_idle, u_dut.ow_jc_idle,
-                       u_dut.mg_jc_idle, u_dut.me_jc_idle));
+        fail($sformatf(
+             "units not idle %0d cycles after the last job: in %0b tf %0b ow %0b mg %0b me %0b",
+             waited,
+             u_dut.in_jc_idle,
+             u_dut.tf_jc_idle,
+             u_dut.ow_jc_idle,
+             u_dut.mg_jc_idle,
+             u_dut.me_jc_idle
+             ));
         return;
       end
     end

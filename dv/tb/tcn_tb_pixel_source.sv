@@ -3,6 +3,7 @@ module tcn_tb_pixel_source
 (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        hold_i,
     output logic        s_axis_tvalid_o,
     input  logic        s_axis_tready_i,
     output logic [31:0] s_axis_tdata_o,
@@ -23,6 +24,7 @@ module tcn_tb_pixel_source
   bit presenting;
   int unsigned gap_left;
   longint unsigned beats_sent;
+  longint unsigned starts_sent;
 
   task automatic append_file(string path, output int problems);
     int fd;
@@ -76,12 +78,20 @@ module tcn_tb_pixel_source
     return presenting || gap_left != 0 || items.size() != 0;
   endfunction
 
+  function automatic int unsigned beats_left();
+    int unsigned count;
+    count = presenting ? 1 : 0;
+    foreach (items[i]) if (!items[i].gap) count++;
+    return count;
+  endfunction
+
   // source state is updated in place, and only the ports use nonblocking assignments.
   // verilator lint_off BLKSEQ
 
   // idle cycles carry random data and sideband, so that a beat taken without tvalid is caught by
   // the memory check. In reset the beat on the port is taken back and offered again afterwards,
-  // so the first beat can go out at the first edge after reset.
+  // so the first beat can go out at the first edge after reset. While hold_i is high nothing new
+  // is offered and gaps do not count down.
   always @(posedge clk_i) begin
     stream_item_t item;
     if (!rst_ni) begin
@@ -94,9 +104,15 @@ module tcn_tb_pixel_source
     end else if (s_axis_tvalid_o && s_axis_tready_i) begin
       presenting = 1'b0;
       beats_sent++;
+      if (current.user[0]) starts_sent++;
     end
 
-    if (rst_ni && !presenting) begin
+    if (rst_ni && !presenting && hold_i) begin
+      s_axis_tvalid_o <= 1'b0;
+      s_axis_tdata_o  <= $urandom;
+      s_axis_tuser_o  <= 4'($urandom);
+      s_axis_tlast_o  <= 1'($urandom);
+    end else if (rst_ni && !presenting) begin
       while (gap_left == 0 && items.size() != 0 && items[0].gap) begin
         item = items.pop_front();
         gap_left = item.cycles;
