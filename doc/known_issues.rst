@@ -44,14 +44,15 @@ Targets missed or not measured
        the builder behind that gate is the expected fix and has not been
        made or measured. The RAM macros draw nothing in the gaps.
    * - AXI bytes at most 1.12 of ideal
-     - Met by every case of the suite, but missed by a 1024 x 512 scene
-       whose 256 x 256 blocks each move on their own by up to 64 pixels, so
-       that every G2 block has three distinct seeds. It moved 1.136 of the
-       ideal bytes with four frames and 1.173 with eight. In the eight-frame
-       run the estimator read 4.33 MB of the 22.5 MB, about 0.86 MB of it,
-       by count of window rows, for the second and third G2 seeds. The scene
-       is not a case of the suite because it takes about four minutes to
-       simulate.
+     - Missed by ``align_independent4`` and ``align_independent8``, a
+       1024 x 512 scene whose 256 x 256 blocks each move on their own by up
+       to 64 pixels, so that every G2 block has three distinct seeds. They
+       move 1.127 of the ideal bytes with four frames and 1.170 with eight.
+       Writes are at the ideal and the excess is in reads, 1.32 and 1.38
+       times the ideal reads. In an earlier eight-frame run of a similar
+       scene the estimator read 4.33 MB of the 22.5 MB, about 0.86 MB of
+       it, by count of window rows, for the second and third G2 seeds.
+       Every other case of the suite meets the target.
 
 Failing tests
 -------------
@@ -74,6 +75,21 @@ Failing tests
        a neighbour's seed can win. The design matches the reference model
        bit for bit. The merge rate (2.32 pixels per cycle) and the byte
        count (1.111 of ideal) pass.
+   * - ``top/align_independent4``
+     - Four frames of a 1024 x 512 scene whose eight 256 x 256 blocks each
+       move on their own by up to 64 pixels. The AXI bytes are 1.127 of
+       the ideal, above 1.12 (see the target above). 41 of 1,073 compared
+       tiles get a vector other than the scene's motion, all of them within
+       one tile of an edge between blocks, as in ``align_three_seeds``. The
+       design matches the reference model bit for bit, and the merge rate
+       (2.33 pixels per cycle) passes.
+   * - ``top/align_independent8``
+     - The same kind of scene with eight frames and the reference in the
+       middle. The AXI bytes are 1.170 of the ideal, and 53 of 2,354
+       compared tiles get a vector other than the scene's motion, 51 of them
+       within one tile of an edge between blocks. The design matches the
+       reference model bit for bit, and the merge rate (2.04 pixels per
+       cycle) passes.
 
 Weaknesses
 ----------

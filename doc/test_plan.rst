@@ -187,6 +187,11 @@ every byte written with the model's memory image.
    * - ``align_rate``
      - A four-frame 512 x 384 aligned job with 80-cycle latency: merge rate
        and AXI bytes.
+   * - ``align_independent4``, ``align_independent8``
+     - Four- and eight-frame 1024 x 512 aligned bursts whose eight 256 x 256
+       blocks each move on their own by up to 64 pixels, so that every G2
+       block searches three distinct seeds: AXI bytes, merge rate and
+       vectors.
    * - ``denoise_bayer_phases``
      - Noisy bursts of 2 to 8 frames in all four Bayer phases at 98 x 70,
        66 x 130, 130 x 66 and 66 x 66, so that rectangles cross tile borders
