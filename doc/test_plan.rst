@@ -241,6 +241,20 @@ every byte written with the model's memory image.
      - Two exposure-matched video jobs with about 6,000 idle cycles between
        them, during which three frames are dropped, under the idle gate
        check.
+   * - ``idle_wake_first_beat``
+     - Aligned jobs after idle gaps of 2,000 cycles and more following a
+       completed job. The first beat of one job is offered in the cycle
+       after its ingest start and must be taken at once, with its frames
+       back to back, and another job waits 1,500 cycles for its first
+       frame.
+   * - ``idle_wake_back_to_back``
+     - Three aligned jobs of two widths pushed after an idle gap, their
+       frames arriving with no blanking within and between jobs.
+   * - ``idle_wake_held_start``
+     - Aligned jobs pushed while the block holds off the frame that begins
+       them, because it pads the previous job's short last frame. The
+       previous job is once without a pyramid after an idle gap, and once
+       aligned with a start of frame inside a line.
    * - ``stall_pyramid_narrow``
      - Pyramid frames back to back with no blanking, a wide job and then
        64-pixel frames, with a 1,500-cycle write latency that uses up the
