@@ -285,6 +285,11 @@ every byte written with the model's memory image.
      - Reset with sixteen reads outstanding and again with W beats owed,
        every port used in the first cycle after reset, and a job right
        after each reset.
+   * - ``reset_align_phases``
+     - Reset inside an aligned job's last frame while the pyramid is built
+       and ingest writes are outstanding, and reset during an aligned merge
+       with sixteen reads outstanding. Every port is used in the first
+       cycle after each reset, and an aligned job follows each.
 
 Every case that halts checks the drain bound: the cause must be raised
 within 64 cycles of the later of the halt start and the last response or
