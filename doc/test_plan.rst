@@ -287,7 +287,7 @@ every byte written with the model's memory image.
        after each reset.
    * - ``reset_align_phases``
      - Reset inside an aligned job's last frame while the pyramid is built
-       and ingest writes are outstanding, and reset during an aligned merge
+       and ingest W beats are owed, and reset during an aligned merge
        with sixteen reads outstanding. Every port is used in the first
        cycle after each reset, and an aligned job follows each.
 
