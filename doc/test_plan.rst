@@ -187,6 +187,11 @@ every byte written with the model's memory image.
    * - ``align_rate``
      - A four-frame 512 x 384 aligned job with 80-cycle latency: merge rate
        and AXI bytes.
+   * - ``align_independent4``, ``align_independent8``
+     - Four- and eight-frame 1024 x 512 aligned bursts whose eight 256 x 256
+       blocks each move on their own by up to 64 pixels, so that every G2
+       block searches three distinct seeds: AXI bytes, merge rate and
+       vectors.
    * - ``denoise_bayer_phases``
      - Noisy bursts of 2 to 8 frames in all four Bayer phases at 98 x 70,
        66 x 130, 130 x 66 and 66 x 66, so that rectangles cross tile borders
@@ -236,6 +241,20 @@ every byte written with the model's memory image.
      - Two exposure-matched video jobs with about 6,000 idle cycles between
        them, during which three frames are dropped, under the idle gate
        check.
+   * - ``idle_wake_first_beat``
+     - Aligned jobs after idle gaps of 2,000 cycles and more following a
+       completed job. The first beat of one job is offered in the cycle
+       after its ingest start and must be taken at once, with its frames
+       back to back, and another job waits 1,500 cycles for its first
+       frame.
+   * - ``idle_wake_back_to_back``
+     - Three aligned jobs of two widths pushed after an idle gap, their
+       frames arriving with no blanking within and between jobs.
+   * - ``idle_wake_held_start``
+     - Aligned jobs pushed while the block holds off the frame that begins
+       them, because it pads the previous job's short last frame. The
+       previous job is once without a pyramid after an idle gap, and once
+       aligned with a start of frame inside a line.
    * - ``stall_pyramid_narrow``
      - Pyramid frames back to back with no blanking, a wide job and then
        64-pixel frames, with a 1,500-cycle write latency that uses up the
@@ -266,6 +285,11 @@ every byte written with the model's memory image.
      - Reset with sixteen reads outstanding and again with W beats owed,
        every port used in the first cycle after reset, and a job right
        after each reset.
+   * - ``reset_align_phases``
+     - Reset inside an aligned job's last frame while the pyramid is built
+       and ingest W beats are owed, and reset during an aligned merge
+       with sixteen reads outstanding. Every port is used in the first
+       cycle after each reset, and an aligned job follows each.
 
 Every case that halts checks the drain bound: the cause must be raised
 within 64 cycles of the later of the halt start and the last response or
