@@ -613,6 +613,12 @@ stops in the last frame of a burst, which no start of frame would end. Lines
 beyond ``HEIGHT`` in a job's last frame cannot be told from data with no job
 and are discarded without a fault.
 
+The start-of-frame beat that ends a short frame, or that arrives inside a
+line, is accepted in the cycle it is offered and kept inside the block while
+``s_axis_tready_o`` is low for the padding. The new frame begins with that
+beat once the padding is complete, and the rules above for a start of frame
+apply to it then.
+
 Pixel processing at ingest
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
