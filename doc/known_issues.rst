@@ -109,11 +109,12 @@ Weaknesses
      - The fetcher's row store is 295 kbit of 1R1W RAM, about twice the
        planned size, and maps to many small register-file macros on ASAP7.
    * - Estimator stores
-     - The G3 and G2 vector stores (1,024 and 2,048 words of 16 bits) and the
-       even and odd alternate-row buffers (32 words of 320 bits each) map to
-       34 register-file macros of 128 x 64, most of each unused. Packing
-       several vectors in a word needs a write mask, which the RAM wrapper
-       does not offer.
+     - The even and odd alternate-row buffers (32 words of 320 bits each)
+       fill their words but only half of the 64 words of each of their ten
+       64 x 64 register files. A search reads both buffers in the same cycle
+       at different rows, so they cannot share macros, and a tiling from
+       32 x 46 register files would take 14 macros instead of 10. The
+       kept-beat store uses 20 of the 32 words of every frame.
    * - Estimator read port
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.

@@ -359,12 +359,26 @@ the first tile row, which therefore run slower.
      - Contents
    * - G3 vectors
      - four G3 block rows of every frame, block row ``a`` in slot ``a mod 4``,
-       in a 1,024 x 16 RAM
+       in a 256 x 64 RAM (2 register files)
    * - G2 vectors
      - two G2 block rows of every frame, block row ``a`` in slot ``a mod 2``,
-       in a 2,048 x 16 RAM
+       in a 512 x 64 RAM (4 register files)
+   * - reference rows
+     - two banks of one block, in two 32 x 128 arrays of flops
+   * - alternate rows
+     - two banks of one window, even and odd rows apart, in two 32 x 320 RAMs
+       (5 register files of 64 x 64 each)
+   * - kept beats
+     - the last two beats of every G1 window row of every frame, in a
+       256 x 256 RAM (8 register files)
    * - left and row-first G1 vectors
      - registers per frame, for the fallback and the hysteresis
+
+A vector word holds the vectors of four neighbouring block columns, and a
+vector is written through its own write lane. The estimator reads one vector
+per cycle, so two reads never meet in a word. Every estimator RAM is read
+without the wrapper's hold register, because its data is registered or
+written on in the cycle it arrives.
 
 For each alternate a G2 block reads its three seeds in three cycles, drops a
 seed equal to an earlier one and runs one search segment per remaining seed.

@@ -308,8 +308,9 @@ module tcn_me_reader
   // kept beats are read for the row being received, so the data is ready in
   // the cycle its row is extracted.
   tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * 32),
-      .WIDTH(KeptW)
+      .DEPTH    (MAX_FRAMES * 32),
+      .WIDTH    (KeptW),
+      .READ_HOLD(1'b0)
   ) u_kept_beats (
       .clk_i  (clk_i),
       .we_i   (extract_q && load_q.keep),

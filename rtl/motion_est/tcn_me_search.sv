@@ -204,8 +204,9 @@ module tcn_me_search
   assign ref_raddr = {search_q.ref_bank, step_q};
 
   tcn_sram_1r1w #(
-      .DEPTH(2 * LANES),
-      .WIDTH(HALF_LANES * GRAY_W)
+      .DEPTH    (2 * LANES),
+      .WIDTH    (HALF_LANES * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_ref_low (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || !write_row_i[0])),
@@ -218,8 +219,9 @@ module tcn_me_search
   );
 
   tcn_sram_1r1w #(
-      .DEPTH(2 * LANES),
-      .WIDTH(HALF_LANES * GRAY_W)
+      .DEPTH    (2 * LANES),
+      .WIDTH    (HALF_LANES * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_ref_high (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || write_row_i[0])),
@@ -236,8 +238,9 @@ module tcn_me_search
   assign alt_write = write_i && !write_ref_i;
 
   tcn_sram_1r1w #(
-      .DEPTH(32),
-      .WIDTH(WIN_COLS * GRAY_W)
+      .DEPTH    (32),
+      .WIDTH    (WIN_COLS * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_alt_even (
       .clk_i  (clk_i),
       .we_i   (alt_write && !write_row_i[0]),
@@ -250,8 +253,9 @@ module tcn_me_search
   );
 
   tcn_sram_1r1w #(
-      .DEPTH(32),
-      .WIDTH(WIN_COLS * GRAY_W)
+      .DEPTH    (32),
+      .WIDTH    (WIN_COLS * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_alt_odd (
       .clk_i  (clk_i),
       .we_i   (alt_write && write_row_i[0]),

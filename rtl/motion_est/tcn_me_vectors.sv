@@ -36,6 +36,11 @@ module tcn_me_vectors
   localparam int unsigned G3SlotW = $clog2(G3_ROWS_KEPT);
   localparam int unsigned G2ColW = $clog2(G2_COLS);
   localparam int unsigned G2SlotW = $clog2(G2_ROWS_KEPT);
+  localparam int unsigned VecW = $bits(tcn_vec_t);
+  localparam int unsigned PACK = 4;
+  localparam int unsigned PackW = $clog2(PACK);
+  localparam int unsigned G3WordW = FRAME_W + G3SlotW + G3ColW - PackW;
+  localparam int unsigned G2WordW = FRAME_W + G2SlotW + G2ColW - PackW;
 
   typedef struct packed {
     logic present;
@@ -52,6 +57,14 @@ module tcn_me_vectors
   logic read_valid_q;
   logic [FRAME_W+G3SlotW+G3ColW-1:0] g3_raddr;
   logic [FRAME_W+G2SlotW+G2ColW-1:0] g2_raddr;
+  logic [FRAME_W+G3SlotW+G3ColW-1:0] g3_waddr;
+  logic [FRAME_W+G2SlotW+G2ColW-1:0] g2_waddr;
+  logic [PACK-1:0] g3_wlane;
+  logic [PACK-1:0] g2_wlane;
+  logic [PackW-1:0] g3_lane_q;
+  logic [PackW-1:0] g2_lane_q;
+  tcn_vec_t [PACK-1:0] g3_rword;
+  tcn_vec_t [PACK-1:0] g2_rword;
   tcn_vec_t g3_rdata;
   tcn_vec_t g2_rdata;
 
@@ -114,33 +127,54 @@ module tcn_me_vectors
     endcase
   end
 
+  // four vectors to a word, the low column bits picking the lane. only one vector is read in a
+  // cycle, so no two reads meet in a word.
+  assign g3_waddr = {write_frame_i, write_block_a_i[G3SlotW-1:0], G3ColW'(write_block_b_i)};
+  assign g2_waddr = {write_frame_i, write_block_a_i[0], G2ColW'(write_block_b_i)};
+  assign g3_wlane = PACK'(1) << g3_waddr[PackW-1:0];
+  assign g2_wlane = PACK'(1) << g2_waddr[PackW-1:0];
+
   tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * G3_ROWS_KEPT * G3_COLS),
-      .WIDTH($bits(tcn_vec_t))
+      .DEPTH    (MAX_FRAMES * G3_ROWS_KEPT * G3_COLS / PACK),
+      .WIDTH    (PACK * VecW),
+      .LANES    (PACK),
+      .READ_HOLD(1'b0)
   ) u_g3_vectors (
       .clk_i  (clk_i),
       .we_i   (write_i && (write_level_i == LEVEL_G3)),
-      .wlane_i(1'b1),
-      .waddr_i({write_frame_i, write_block_a_i[G3SlotW-1:0], G3ColW'(write_block_b_i)}),
-      .wdata_i(write_vec_i),
+      .wlane_i(g3_wlane),
+      .waddr_i(G3WordW'(g3_waddr >> PackW)),
+      .wdata_i({PACK{write_vec_i}}),
       .re_i   (read_i),
-      .raddr_i(g3_raddr),
-      .rdata_o(g3_rdata)
+      .raddr_i(G3WordW'(g3_raddr >> PackW)),
+      .rdata_o(g3_rword)
   );
 
   tcn_sram_1r1w #(
-      .DEPTH(MAX_FRAMES * G2_ROWS_KEPT * G2_COLS),
-      .WIDTH($bits(tcn_vec_t))
+      .DEPTH    (MAX_FRAMES * G2_ROWS_KEPT * G2_COLS / PACK),
+      .WIDTH    (PACK * VecW),
+      .LANES    (PACK),
+      .READ_HOLD(1'b0)
   ) u_g2_vectors (
       .clk_i  (clk_i),
       .we_i   (write_i && (write_level_i == LEVEL_G2)),
-      .wlane_i(1'b1),
-      .waddr_i({write_frame_i, write_block_a_i[0], G2ColW'(write_block_b_i)}),
-      .wdata_i(write_vec_i),
+      .wlane_i(g2_wlane),
+      .waddr_i(G2WordW'(g2_waddr >> PackW)),
+      .wdata_i({PACK{write_vec_i}}),
       .re_i   (read_i && (read_index_i == '0)),
-      .raddr_i(g2_raddr),
-      .rdata_o(g2_rdata)
+      .raddr_i(G2WordW'(g2_raddr >> PackW)),
+      .rdata_o(g2_rword)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (read_i) begin
+      g3_lane_q <= g3_raddr[PackW-1:0];
+      g2_lane_q <= g2_raddr[PackW-1:0];
+    end
+  end
+
+  assign g3_rdata = g3_rword[g3_lane_q];
+  assign g2_rdata = g2_rword[g2_lane_q];
 
   // seeds and fallback
   always_ff @(posedge clk_i or negedge rst_ni) begin
