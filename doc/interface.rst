@@ -1014,8 +1014,17 @@ Throughput
 ~~~~~~~~~~
 
 The estimator reads each block's reference window once and its alternate
-window once per distinct seed. It evaluates 16 pixels of one candidate per
-cycle, which is one row of a G1 block or two rows of a G2 or G3 block.
+window at most once per distinct seed. It evaluates 16 pixels of one
+candidate per cycle, which is one row of a G1 block or two rows of a G2 or G3
+block.
+
+The estimator keeps the last two beats of every row of an alternate's G1
+window for the window of the next tile in the row, and those of up to three
+of the alternate's earlier G2 windows for later G2 windows of the same job.
+A window that starts at the same level row as a kept window, and whose first
+beat is the first or the second kept beat, takes in every row the kept beats
+that it covers and reads the rest. At least one beat of every window row is
+read. Which beats are read changes the traffic only, never a vector.
 
 .. list-table::
    :header-rows: 1
