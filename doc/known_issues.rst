@@ -114,7 +114,9 @@ Weaknesses
        64 x 64 register files. A search reads both buffers in the same cycle
        at different rows, so they cannot share macros, and a tiling from
        32 x 46 register files would take 14 macros instead of 10. The
-       kept-beat store uses 20 of the 32 words of every frame.
+       kept-beat store grew from 8 to 16 register files of 128 x 64 to hold
+       the beats of three G2 windows per frame beside those of the G1
+       window, and uses 56 of every frame's 64 words.
    * - Estimator read port
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.

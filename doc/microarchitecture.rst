@@ -369,8 +369,9 @@ the first tile row, which therefore run slower.
      - two banks of one window, even and odd rows apart, in two 32 x 320 RAMs
        (5 register files of 64 x 64 each)
    * - kept beats
-     - the last two beats of every G1 window row of every frame, in a
-       256 x 256 RAM (8 register files)
+     - the last two beats of every row of every frame's G1 window and of
+       three of its G2 windows, 64 words per frame, in a 512 x 256 RAM
+       (16 register files)
    * - left and row-first G1 vectors
      - registers per frame, for the fallback and the hysteresis
 
@@ -384,6 +385,33 @@ For each alternate a G2 block reads its three seeds in three cycles, drops a
 seed equal to an earlier one and runs one search segment per remaining seed.
 Every segment loads its own alternate window. The best candidate carries from
 one segment to the next, and the block's vector is stored after the last.
+
+The reader keeps the last two beats of every window row, so that a later
+window of the same frame that starts at the same level row and one or two
+beats further right fetches only the beats it does not hold. A G1 window
+takes them from the window of the tile to the left. A G2 window compares
+its row and first beat with the three G2 slots of its frame (valid bit, row
+and beat, cleared at the job start) and takes the slot that gives the most
+beats. It then writes its own last beats over that slot, or over the slot of
+its seed index when none matched. Neighbouring G2 blocks in a row mostly
+share their seeds, so their windows lie 8 pixels apart at the same rows, and
+the block after a G3 block boundary finds its first two seeds swapped, which
+the slot match also covers. Rows are counted on the bus, so at least one beat
+of every row is still fetched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Kept words of a frame
+     - Rows
+     - Window
+   * - 0 to 19
+     - 20
+     - G1
+   * - ``20 + 12 s`` to ``31 + 12 s``
+     - 12
+     - G2 slot ``s`` (0 to 2)
 
 Searches run one at a time, and the window buffers have two banks, so the next
 window loads while a search runs. This holds across blocks too, so the next

@@ -41,6 +41,8 @@ package tcn_me_pkg;
     logic bank;
     logic [FRAME_W-1:0] frame;
     logic wide;
+    tcn_me_level_e level;
+    logic [1:0] slot;
     logic keep;
     logic reuse;
   } tcn_me_load_t;

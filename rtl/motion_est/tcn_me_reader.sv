@@ -6,6 +6,7 @@ module tcn_me_reader
     input  logic                     rst_ni,
     input  logic                     flush_i,
     input  logic                     halt_i,
+    input  logic                     start_i,
     input  logic                     load_valid_i,
     output logic                     load_ready_o,
     input  tcn_me_load_t             load_i,
@@ -34,6 +35,17 @@ module tcn_me_reader
   localparam int unsigned FlightW = 8;
   localparam int unsigned KeptBeats = 2;
   localparam int unsigned KeptW = KeptBeats * AXI_DATA_W;
+  localparam int unsigned G1Rows = 20;
+  localparam int unsigned G2Rows = 12;
+  localparam int unsigned Slots = SEEDS;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned KeptRows = 64;
+  localparam int unsigned KeptRowW = $clog2(KeptRows);
+
+  typedef struct packed {
+    logic signed [COORD_W-1:0] row;
+    logic signed [COORD_W-1:0] beat;
+  } kept_t;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -58,6 +70,8 @@ module tcn_me_reader
   logic signed [COORD_W-1:0] first_beat;
   logic signed [COORD_W-1:0] last_beat;
   logic [1:0] reuse_match;
+  logic [SlotW-1:0] reuse_slot;
+  logic [SlotW-1:0] keep_slot;
   logic [WIN_COLS-1:0][IndexW-1:0] index_q;
 
   // request side
@@ -85,6 +99,13 @@ module tcn_me_reader
   logic [MAX_FRAMES-1:0] kept_valid_q;
   logic signed [MAX_FRAMES-1:0][COORD_W-1:0] kept_row_q;
   logic signed [MAX_FRAMES-1:0][COORD_W-1:0] kept_beat_q;
+
+  // last beats of every row of three G2 windows, per frame
+  logic [MAX_FRAMES-1:0][Slots-1:0] slot_valid_q;
+  kept_t [MAX_FRAMES-1:0][Slots-1:0] slot_q;
+  logic [Slots-1:0][1:0] slot_shared;
+  logic [KeptRowW-1:0] kept_read_base_q;
+  logic [KeptRowW-1:0] kept_write_base_q;
   logic [KeptBeats-1:0][AXI_DATA_W-1:0] kept_rdata;
   logic [KeptBeats-1:0][AXI_DATA_W-1:0] kept_wdata;
   logic beat_fire;
@@ -161,17 +182,56 @@ module tcn_me_reader
     end
   end
 
-  // beats shared with the same frame's window of the tile to the left
+  function automatic logic [1:0] beats_shared(logic valid, kept_t kept,
+                                              logic signed [COORD_W-1:0] row_start,
+                                              logic signed [COORD_W-1:0] first_beat_index);
+    if (!valid || (kept.row != row_start)) begin
+      return 2'd0;
+    end
+    if (kept.beat == first_beat_index) begin
+      return 2'd2;
+    end
+    if (kept.beat + 16'sd1 == first_beat_index) begin
+      return 2'd1;
+    end
+    return 2'd0;
+  endfunction
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_shared[slot] = beats_shared(
+        slot_valid_q[load_q.frame][slot],
+        slot_q[load_q.frame][slot],
+        load_q.row_start,
+        col_min_q >>> 3
+      );
+    end
+  end
+
+  // beats shared with the frame's kept G1 window of the tile to the left, or with one of its three
+  // kept G2 windows. a G2 window that takes beats from a slot refills that slot, so the other two
+  // stay for the later seeds of the same block.
   always_comb begin
     reuse_match = '0;
-    if (load_q.reuse && kept_valid_q[load_q.frame]
-        && (kept_row_q[load_q.frame] == load_q.row_start)) begin
-      if (kept_beat_q[load_q.frame] == (col_min_q >>> 3)) begin
-        reuse_match = 2'd2;
-      end else if (kept_beat_q[load_q.frame] + 16'sd1 == (col_min_q >>> 3)) begin
-        reuse_match = 2'd1;
+    reuse_slot  = '0;
+    if (load_q.reuse) begin
+      if (load_q.level == LEVEL_G1) begin
+        reuse_match = beats_shared(
+          kept_valid_q[load_q.frame],
+          '{row: kept_row_q[load_q.frame], beat: kept_beat_q[load_q.frame]},
+          load_q.row_start,
+          col_min_q >>> 3
+        );
+      end else begin
+        for (int slot = Slots - 1; slot >= 0; slot--) begin
+          if ((slot_shared[slot] != '0) && (slot_shared[slot] >= reuse_match)) begin
+            reuse_match = slot_shared[slot];
+            reuse_slot  = SlotW'(slot);
+          end
+        end
       end
     end
+    keep_slot = (reuse_match != '0) ? reuse_slot : SlotW'(load_q.slot);
   end
 
   // at least one beat per row is fetched, because rows are counted on the bus.
@@ -188,15 +248,45 @@ module tcn_me_reader
       kept_valid_q <= '0;
     end else if (flush_i) begin
       kept_valid_q <= '0;
-    end else if ((state_q == StIndex) && load_q.keep) begin
+    end else if ((state_q == StIndex) && load_q.keep && (load_q.level == LEVEL_G1)) begin
       kept_valid_q[load_q.frame] <= (beats_q >= 3'(KeptBeats));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == StIndex) && load_q.keep) begin
+    if ((state_q == StIndex) && load_q.keep && (load_q.level == LEVEL_G1)) begin
       kept_row_q[load_q.frame]  <= load_q.row_start;
       kept_beat_q[load_q.frame] <= last_beat - 16'sd1;
+    end
+  end
+
+  // G2 slots are keyed by frame, row and beat, so they stay valid for the whole job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+    end else if (flush_i || start_i) begin
+      slot_valid_q <= '0;
+    end else if ((state_q == StIndex) && load_q.keep && (load_q.level == LEVEL_G2)) begin
+      slot_valid_q[load_q.frame][keep_slot] <= (beats_q >= 3'(KeptBeats));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StIndex) && load_q.keep && (load_q.level == LEVEL_G2)) begin
+      slot_q[load_q.frame][keep_slot] <= '{row: load_q.row_start, beat: last_beat - 16'sd1};
+    end
+  end
+
+  // G1 rows sit at the start of a frame's words, then the three G2 slots
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIndex) begin
+      if (load_q.level == LEVEL_G1) begin
+        kept_read_base_q  <= '0;
+        kept_write_base_q <= '0;
+      end else begin
+        kept_read_base_q  <= KeptRowW'(G1Rows + G2Rows * 32'(reuse_slot));
+        kept_write_base_q <= KeptRowW'(G1Rows + G2Rows * 32'(keep_slot));
+      end
     end
   end
 
@@ -308,17 +398,17 @@ module tcn_me_reader
   // kept beats are read for the row being received, so the data is ready in
   // the cycle its row is extracted.
   tcn_sram_1r1w #(
-      .DEPTH    (MAX_FRAMES * 32),
+      .DEPTH    (MAX_FRAMES * KeptRows),
       .WIDTH    (KeptW),
       .READ_HOLD(1'b0)
   ) u_kept_beats (
       .clk_i  (clk_i),
       .we_i   (extract_q && load_q.keep),
       .wlane_i(1'b1),
-      .waddr_i({load_q.frame, extract_row_q}),
+      .waddr_i({load_q.frame, kept_write_base_q + KeptRowW'(extract_row_q)}),
       .wdata_i(kept_wdata),
       .re_i   (load_q.reuse),
-      .raddr_i({load_q.frame, rows_received_q}),
+      .raddr_i({load_q.frame, kept_read_base_q + KeptRowW'(rows_received_q)}),
       .rdata_o(kept_rdata)
   );
 

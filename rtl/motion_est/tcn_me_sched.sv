@@ -430,8 +430,10 @@ module tcn_me_sched
     load_o.bank         = (state_q == StRefLoad) ? ref_bank_q : bank_q;
     load_o.frame        = alt;
     load_o.wide         = wide;
-    load_o.keep         = (state_q == StAltLoad) && (level_q == LEVEL_G1);
-    load_o.reuse        = load_o.keep && (tile_col_q != '0);
+    load_o.level        = level_q;
+    load_o.slot         = seed_index_q;
+    load_o.keep         = (state_q == StAltLoad) && (level_q != LEVEL_G3);
+    load_o.reuse        = load_o.keep && ((level_q == LEVEL_G2) || (tile_col_q != '0));
     if (state_q == StRefLoad) begin
       load_o.row_start = block_row;
       load_o.col_start = block_col;

@@ -107,6 +107,7 @@ module tcn_motion_est
       .rst_ni              (rst_ni),
       .flush_i             (jc_all_flush_i),
       .halt_i              (jc_all_halt_i),
+      .start_i             (start),
       .load_valid_i        (load_valid),
       .load_ready_o        (load_ready),
       .load_i              (load),
