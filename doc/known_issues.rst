@@ -72,8 +72,8 @@ Failing tests
        the truth. At the true motion the G2 block's window takes in part of
        a neighbouring block that moves differently, and a candidate around
        a neighbour's seed can win. The design matches the reference model
-       bit for bit. The merge rate (2.32 pixels per cycle) and the byte
-       count (1.111 of ideal) pass.
+       bit for bit. The merge rate (2.34 pixels per cycle) and the byte
+       count (1.092 of ideal) pass.
 
 Weaknesses
 ----------
