@@ -47,7 +47,10 @@ RTL.
      - Vectors against a behavioural estimator for jobs of 2 to 4 frames and
        odd sizes, global and local shifts, a shift beyond the G1 limit that
        takes the fallback, saturated regions, a flat tile with a margin,
-       alignment off, random backpressure, and a flush in mid-job.
+       alignment off, random backpressure, and a flush in mid-job. Every
+       window row written to the search buffers is compared with memory,
+       including rows that take kept beats, and a job whose G2 blocks reach
+       three distinct seeds must reuse kept beats in some G2 window.
    * - ``unit/denoise``
      - Denoised rectangles against a behavioural 5x5 filter written from
        the specification. Lines 3 and 4 pixels from tile, rectangle and

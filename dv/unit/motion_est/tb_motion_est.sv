@@ -108,6 +108,9 @@ module tb_motion_est;
   int kept;
   int moved;
   int distinct[3];
+  int window_rows;
+  int window_errors;
+  int shared_rows;
 
   function automatic int up64(int value);
     return (value + 63) / 64 * 64;
@@ -456,6 +459,50 @@ module tb_motion_est;
     end
   end
 
+  // every window row the reader writes, against memory, so that kept beats are checked whether or
+  // not they change a vector
+  always @(posedge clk) begin
+    if (rst_ni && !jc_all_flush && u_dut.u_reader.write_o) begin
+      tcn_me_pkg::tcn_me_load_t load;
+      int frame;
+      int lvl;
+      int row;
+      load  = u_dut.u_reader.load_q;
+      row   = int'(u_dut.u_reader.write_row_o);
+      frame = -1;
+      lvl   = -1;
+      for (int f = 0; f < cfg.frames; f++) begin
+        for (int l = 0; l < 3; l++) begin
+          if (region_base[f] + level[l].offset == longint'(load.base)) begin
+            frame = f;
+            lvl   = l;
+          end
+        end
+      end
+      if (frame < 0) begin
+        $display("ERROR: %s window at %h is no level of a frame", cfg.name, load.base);
+        errors++;
+      end else begin
+        for (int c = 0; c < int'(load.cols); c++) begin
+          int want;
+          want = pixel(frame, lvl, int'(load.row_start) + row, int'(load.col_start) + c);
+          if (int'(u_dut.u_reader.write_data_o[c]) != want) begin
+            if (window_errors < 5) begin
+              $display("ERROR: %s frame %0d G%0d window row %0d column %0d holds %0d, expected %0d",
+                       cfg.name, frame, lvl + 1, row, c, u_dut.u_reader.write_data_o[c], want);
+            end
+            window_errors++;
+            errors++;
+          end
+        end
+      end
+      window_rows++;
+      if ((load.level == tcn_me_pkg::LEVEL_G2) && (u_dut.u_reader.reuse_q != '0)) begin
+        shared_rows++;
+      end
+    end
+  end
+
   // vector checks
   always @(posedge clk) begin
     tf_me_vec_ready <= ($urandom_range(99) < cfg.vec_ready_pct);
@@ -539,6 +586,9 @@ module tb_motion_est;
     job.layout.tile_rows = (TILE_ROW_W + 1)'((cfg.height + 31) / 32);
     received = 0;
     requests = 0;
+    window_rows = 0;
+    window_errors = 0;
+    shared_rows = 0;
     @(posedge clk);
     jc_mg_job   <= job;
     jc_mg_start <= 1'b1;
@@ -585,8 +635,17 @@ module tb_motion_est;
              kept, fallbacks);
     $display("  G2 blocks with one, two and three distinct seeds: %0d %0d %0d", distinct[0],
              distinct[1], distinct[2]);
+    $display("  window rows checked: %0d, G2 rows with kept beats: %0d", window_rows, shared_rows);
+    if (window_rows == 0) begin
+      $display("ERROR: %s no window row was checked", cfg.name);
+      errors++;
+    end
     if (cfg.all_seed_counts && ((distinct[1] == 0) || (distinct[2] == 0))) begin
       $display("ERROR: %s does not reach two and three distinct G2 seeds", cfg.name);
+      errors++;
+    end
+    if (cfg.all_seed_counts && (shared_rows == 0)) begin
+      $display("ERROR: %s no G2 window takes kept beats", cfg.name);
       errors++;
     end
   endtask
