@@ -386,8 +386,8 @@ seed equal to an earlier one and runs one search segment per remaining seed.
 Every segment loads its own alternate window. The best candidate carries from
 one segment to the next, and the block's vector is stored after the last.
 
-The reader keeps the last two beats of every window row, so that a later
-window of the same frame that starts at the same level row and one or two
+The reader keeps the last two beats of every row of a G1 or G2 alternate
+window, so that a later window of the same frame that starts at the same level row and one or two
 beats further right fetches only the beats it does not hold. A G1 window
 takes them from the window of the tile to the left. A G2 window compares
 its row and first beat with the three G2 slots of its frame (valid bit, row
