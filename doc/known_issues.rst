@@ -73,8 +73,8 @@ Failing tests
        the truth. At the true motion the G2 block's window takes in part of
        a neighbouring block that moves differently, and a candidate around
        a neighbour's seed can win. The design matches the reference model
-       bit for bit. The merge rate (2.32 pixels per cycle) and the byte
-       count (1.111 of ideal) pass.
+       bit for bit. The merge rate (2.34 pixels per cycle) and the byte
+       count (1.092 of ideal) pass.
    * - ``top/align_independent4``
      - Four frames of a 1024 x 512 scene whose eight 256 x 256 blocks each
        move on their own by up to 64 pixels. The AXI bytes are 1.127 of
@@ -133,11 +133,14 @@ Weaknesses
        It uses every bit of its words, so write lanes do not shrink it, and
        only a smaller depth would.
    * - Estimator stores
-     - The G3 and G2 vector stores (1,024 and 2,048 words of 16 bits) and the
-       even and odd alternate-row buffers (32 words of 320 bits each) map to
-       34 register-file macros of 128 x 64, most of each unused. Packing
-       several vectors in a word needs a write mask, which the RAM wrapper
-       does not offer.
+     - The even and odd alternate-row buffers (32 words of 320 bits each)
+       fill their words but only half of the 64 words of each of their ten
+       64 x 64 register files. A search reads both buffers in the same cycle
+       at different rows, so they cannot share macros, and a tiling from
+       32 x 46 register files would take 14 macros instead of 10. The
+       kept-beat store grew from 8 to 16 register files of 128 x 64 to hold
+       the beats of three G2 windows per frame beside those of the G1
+       window, and uses 56 of every frame's 64 words.
    * - Estimator read port
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.
