@@ -24,6 +24,8 @@ module tcn_denoise_checker
     // row carry groups
     input logic [7:0] row_read,
     input logic [7:0] row_write,
+    input logic [7:0] row_request_q,
+    input logic [7:0] row_port_write_q,
 
     // output buffering
     input logic       out_push,
@@ -136,6 +138,14 @@ module tcn_denoise_checker
   a_row_carry_port :
   assert property ((row_read & row_write) == '0);
 
+  // every read and write reaches its group's port in the next cycle
+  a_row_carry_request :
+  assert property (!job_start |=> (row_request_q & ~row_port_write_q) == $past(
+      row_read
+  ) && (row_request_q & row_port_write_q) == $past(
+      row_write
+  ));
+
   // emitting slots issue only against free output space
   a_out_space :
   assert property (out_push |-> out_count < 5'(OutDepth));
@@ -189,6 +199,26 @@ bind tcn_denoise tcn_denoise_checker u_checker (
       u_store.g_row_carry[2].write,
       u_store.g_row_carry[1].write,
       u_store.g_row_carry[0].write
+    }),
+    .row_request_q({
+      u_store.g_row_carry[7].request_q,
+      u_store.g_row_carry[6].request_q,
+      u_store.g_row_carry[5].request_q,
+      u_store.g_row_carry[4].request_q,
+      u_store.g_row_carry[3].request_q,
+      u_store.g_row_carry[2].request_q,
+      u_store.g_row_carry[1].request_q,
+      u_store.g_row_carry[0].request_q
+    }),
+    .row_port_write_q({
+      u_store.g_row_carry[7].write_q,
+      u_store.g_row_carry[6].write_q,
+      u_store.g_row_carry[5].write_q,
+      u_store.g_row_carry[4].write_q,
+      u_store.g_row_carry[3].write_q,
+      u_store.g_row_carry[2].write_q,
+      u_store.g_row_carry[1].write_q,
+      u_store.g_row_carry[0].write_q
     }),
     .out_push(out_push),
     .out_count(out_count),

@@ -361,6 +361,7 @@ module tcn_out_axi_wr_formal
       cover (completions_q == 2'd2);
       cover (proto_err);
       cover (flush_i && completions_q != '0);
+      cover (bvalid_i && !issued_q[bid_i] && u_dut.queue_pop && (u_dut.free_id == bid_i));
     end
   end
 

@@ -7,6 +7,7 @@ dv/checkers/tcn_top_binds.sv
 dv/checkers/tcn_job_ctrl_checker.sv
 dv/checkers/tcn_gated_bank_checker.sv
 dv/checkers/tcn_ingress_checker.sv
+dv/checkers/tcn_ingress_line_checker.sv
 dv/checkers/tcn_ingress_pyramid_checker.sv
 dv/checkers/tcn_tile_fetch_checker.sv
 dv/checkers/tcn_motion_est_checker.sv

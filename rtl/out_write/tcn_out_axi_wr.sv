@@ -278,6 +278,8 @@ module tcn_out_axi_wr
     end
   end
 
+  // only a response for an issued id reads the table, so a stray one for the id being
+  // allocated cannot read the word written in the same cycle
   tcn_sram_1r1w #(
       .DEPTH(AXI_IDS),
       .WIDTH(AXI_ADDR_W)
@@ -287,7 +289,7 @@ module tcn_out_axi_wr
       .wlane_i(1'b1),
       .waddr_i(free_id),
       .wdata_i(queue_head.addr),
-      .re_i   (m_axi_bvalid_i),
+      .re_i   (b_match),
       .raddr_i(m_axi_bid_i),
       .rdata_o(b_addr)
   );

@@ -17,6 +17,12 @@ module tcn_sram_1p #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
+  // unknown controls
+  always_ff @(posedge clk_i) begin
+    assert (!$isunknown(req_i) && !(req_i && $isunknown({we_i, addr_i})))
+    else $error("%m: request %b, write %b, address %h", req_i, we_i, addr_i);
+  end
+
   // read data holds until the next read
   always_ff @(posedge clk_i) begin
     if (req_i) begin

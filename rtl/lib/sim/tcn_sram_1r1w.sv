@@ -47,6 +47,12 @@ module tcn_sram_1r1w #(
     end
   end
 
+  // the macros leave a read of the word being written undefined, so every such read is an error
+  always_ff @(posedge clk_i) begin
+    assert (!(re_i && we_i && (|wlane_i) && (raddr_i == waddr_i)))
+    else $error("%m: word %0d read in the cycle it is written", raddr_i);
+  end
+
   // without the hold, data outside the cycle after a read is unknown
   if (READ_HOLD) begin : g_hold
     assign rdata_o = read_q;
