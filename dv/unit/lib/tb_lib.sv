@@ -84,10 +84,12 @@ module tb_sram_1p_case #(
 endmodule
 
 module tb_sram_1r1w_case #(
-    parameter int unsigned DEPTH  = 256,
-    parameter int unsigned WIDTH  = 32,
-    parameter bit          MACRO  = 1'b0,
-    parameter int unsigned CYCLES = 20000
+    parameter int unsigned DEPTH     = 256,
+    parameter int unsigned WIDTH     = 32,
+    parameter int unsigned LANES     = 1,
+    parameter bit          READ_HOLD = 1'b1,
+    parameter bit          MACRO     = 1'b0,
+    parameter int unsigned CYCLES    = 20000
 ) (
     input  logic        clk,
     output int unsigned checks,
@@ -96,26 +98,34 @@ module tb_sram_1r1w_case #(
 );
 
   localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned LaneW = WIDTH / LANES;
 
-  logic             we = 1'b0;
-  logic [AddrW-1:0] waddr = '0;
-  logic [WIDTH-1:0] wdata = '0;
-  logic             re = 1'b0;
-  logic [AddrW-1:0] raddr = '0;
-  logic [WIDTH-1:0] rdata;
-  logic [WIDTH-1:0] model        [DEPTH];
-  logic             written      [DEPTH];
-  logic [WIDTH-1:0] expected;
-  logic             known = 1'b0;
+  logic                    we = 1'b0;
+  logic        [LANES-1:0] wlane = '0;
+  logic        [AddrW-1:0] waddr = '0;
+  logic        [WIDTH-1:0] wdata = '0;
+  logic                    re = 1'b0;
+  logic        [AddrW-1:0] raddr = '0;
+  logic        [WIDTH-1:0] rdata;
+  logic        [WIDTH-1:0] model                  [DEPTH];
+  logic                    written                [DEPTH];
+  logic                    merged                 [DEPTH];
+  logic        [WIDTH-1:0] expected;
+  logic                    known = 1'b0;
+  logic                    fresh = 1'b0;
+  logic                    expected_merged = 1'b0;
+  int unsigned             merged_checks;
 
   tcn_sram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH),
-      .MACRO(MACRO)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .LANES    (LANES),
+      .READ_HOLD(READ_HOLD),
+      .MACRO    (MACRO)
   ) u_dut (
       .clk_i  (clk),
       .we_i   (we),
-      .wlane_i(1'b1),
+      .wlane_i(wlane),
       .waddr_i(waddr),
       .wdata_i(wdata),
       .re_i   (re),
@@ -131,44 +141,69 @@ module tb_sram_1r1w_case #(
     return word[WIDTH-1:0];
   endfunction
 
+  // reference memory with per-lane writes
   always @(posedge clk) begin
     if (we) begin
-      model[waddr]   <= wdata;
-      written[waddr] <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (wlane[lane]) begin
+          model[waddr][lane*LaneW+:LaneW] <= wdata[lane*LaneW+:LaneW];
+        end
+      end
+      if (wlane == '1) begin
+        written[waddr] <= 1'b1;
+      end
+      if ((wlane != '1) && (wlane != '0)) begin
+        merged[waddr] <= 1'b1;
+      end
     end
     if (re) begin
-      expected <= model[raddr];
-      known    <= written[raddr];
+      expected        <= model[raddr];
+      known           <= written[raddr];
+      expected_merged <= merged[raddr];
     end
+    fresh <= re;
   end
 
-  // a read of the word being written in the same cycle is left undefined, so none is issued
+  // a read of the word being written in the same cycle is left undefined, so none is issued.
+  // without the hold, data is compared only in the cycle after its read.
   initial begin
-    checks = 0;
-    errors = 0;
-    done   = 1'b0;
+    checks        = 0;
+    errors        = 0;
+    merged_checks = 0;
+    done          = 1'b0;
     for (int a = 0; a < DEPTH; a++) begin
       written[a] = 1'b0;
+      merged[a]  = 1'b0;
     end
     for (int c = 0; c < CYCLES; c++) begin
       @(negedge clk);
-      if (known) begin
+      if (known && (READ_HOLD || fresh)) begin
         checks++;
+        if (expected_merged) begin
+          merged_checks++;
+        end
         if (rdata != expected) begin
           errors++;
           if (errors < 5) begin
-            $display("ERROR: 1r1w %0dx%0d read %h expected %h", DEPTH, WIDTH, rdata, expected);
+            $display("ERROR: 1r1w %0dx%0d lanes %0d hold %0d read %h expected %h", DEPTH, WIDTH,
+                     LANES, READ_HOLD, rdata, expected);
           end
         end
       end
       we    = (c < DEPTH) || (($urandom() % 2) == 0);
+      wlane = (c < DEPTH) ? '1 : LANES'($urandom());
       waddr = AddrW'((c < DEPTH) ? c : ($urandom() % DEPTH));
       wdata = random_word();
       re    = ($urandom() % 3) != 0;
       raddr = AddrW'($urandom() % DEPTH);
-      if (we && re && (raddr == waddr)) begin
+      if (we && (wlane != '0) && re && (raddr == waddr)) begin
         re = 1'b0;
       end
+    end
+    if ((LANES > 1) && (merged_checks == 0)) begin
+      $display("ERROR: 1r1w %0dx%0d lanes %0d read no word after a masked write", DEPTH, WIDTH,
+               LANES);
+      errors++;
     end
     done = 1'b1;
   end
@@ -277,7 +312,7 @@ endmodule
 
 module tb_lib;
 
-  localparam int unsigned Cases = 30;
+  localparam int unsigned Cases = 36;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -518,6 +553,75 @@ module tb_lib;
       checks[23],
       errors[23],
       done[23]
+  );
+
+  // write lanes and reads without the hold, on flops and on each register-file macro
+  tb_sram_1r1w_case #(
+      .DEPTH(64),
+      .WIDTH(32),
+      .LANES(4)
+  ) u_2p_9 (
+      clk,
+      checks[30],
+      errors[30],
+      done[30]
+  );
+  tb_sram_1r1w_case #(
+      .DEPTH(40),
+      .WIDTH(92),
+      .LANES(4),
+      .MACRO(1)
+  ) u_2p_10 (
+      clk,
+      checks[31],
+      errors[31],
+      done[31]
+  );
+  tb_sram_1r1w_case #(
+      .DEPTH(200),
+      .WIDTH(128),
+      .LANES(8),
+      .READ_HOLD(0),
+      .MACRO(1)
+  ) u_2p_11 (
+      clk,
+      checks[32],
+      errors[32],
+      done[32]
+  );
+  tb_sram_1r1w_case #(
+      .DEPTH(32),
+      .WIDTH(46),
+      .LANES(2),
+      .READ_HOLD(0),
+      .MACRO(1)
+  ) u_2p_12 (
+      clk,
+      checks[33],
+      errors[33],
+      done[33]
+  );
+  tb_sram_1r1w_case #(
+      .DEPTH(64),
+      .WIDTH(32),
+      .LANES(4),
+      .READ_HOLD(0)
+  ) u_2p_13 (
+      clk,
+      checks[34],
+      errors[34],
+      done[34]
+  );
+  tb_sram_1r1w_case #(
+      .DEPTH(100),
+      .WIDTH(8),
+      .READ_HOLD(0),
+      .MACRO(1)
+  ) u_2p_14 (
+      clk,
+      checks[35],
+      errors[35],
+      done[35]
   );
 
   // RAM-backed FIFO against the flop FIFO

@@ -1,0 +1,5 @@
+module tb_lib_sim;
+
+  tb_lib u_tb ();
+
+endmodule
