@@ -49,7 +49,8 @@ module tcn_dn_ram #(
   tcn_sram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH),
-      .MACRO(1'b1)
+      .MACRO(1'b1),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (write_q),

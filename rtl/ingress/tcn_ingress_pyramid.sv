@@ -302,7 +302,8 @@ module tcn_ingress_pyramid
 
   tcn_sram_1r1w #(
       .DEPTH(LineDepth),
-      .WIDTH(LinePack * PairW)
+      .WIDTH(LinePack * PairW),
+      .READ_HOLD(1'b0)
   ) u_line_ram (
       .clk_i  (clk_i),
       .we_i   (line_write),

@@ -195,7 +195,8 @@ module tcn_pyramid_level
 
   tcn_sram_1r1w #(
       .DEPTH(MAX_OUT_WIDTH),
-      .WIDTH(AccW)
+      .WIDTH(AccW),
+      .READ_HOLD(1'b0)
   ) u_acc_ram (
       .clk_i  (clk_i),
       .we_i   (acc_write),

@@ -86,7 +86,8 @@ module tcn_merge_accum
   for (genvar h = 0; h < HALVES; h++) begin : gen_half
     tcn_sram_1r1w #(
         .DEPTH(ACC_DEPTH),
-        .WIDTH(WordW)
+        .WIDTH(WordW),
+        .READ_HOLD(1'b0)
     ) u_bank (
         .clk_i  (clk_i),
         .we_i   (write_en[h]),

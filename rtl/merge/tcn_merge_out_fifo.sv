@@ -80,7 +80,8 @@ module tcn_merge_out_fifo
   tcn_sram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH($bits(tcn_px_beat_t)),
-      .MACRO(1'b1)
+      .MACRO(1'b1),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (push),

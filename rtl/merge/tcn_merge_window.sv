@@ -263,7 +263,8 @@ module tcn_merge_window
     tcn_sram_1r1w #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(WORD_W),
-        .MACRO(1'b1)
+        .MACRO(1'b1),
+        .READ_HOLD(1'b0)
     ) u_ref_bank (
         .clk_i  (clk_i),
         .we_i   (write_en && loading_ref),
@@ -278,7 +279,8 @@ module tcn_merge_window
     tcn_sram_1r1w #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(WORD_W),
-        .MACRO(1'b1)
+        .MACRO(1'b1),
+        .READ_HOLD(1'b0)
     ) u_alt_bank (
         .clk_i  (clk_i),
         .we_i   (write_en && !loading_ref),

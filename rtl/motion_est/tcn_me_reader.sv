@@ -309,7 +309,8 @@ module tcn_me_reader
   // the cycle its row is extracted.
   tcn_sram_1r1w #(
       .DEPTH(MAX_FRAMES * 32),
-      .WIDTH(KeptW)
+      .WIDTH(KeptW),
+      .READ_HOLD(1'b0)
   ) u_kept_beats (
       .clk_i  (clk_i),
       .we_i   (extract_q && load_q.keep),

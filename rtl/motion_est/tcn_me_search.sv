@@ -205,7 +205,8 @@ module tcn_me_search
 
   tcn_sram_1r1w #(
       .DEPTH(2 * LANES),
-      .WIDTH(HALF_LANES * GRAY_W)
+      .WIDTH(HALF_LANES * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_ref_low (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || !write_row_i[0])),
@@ -219,7 +220,8 @@ module tcn_me_search
 
   tcn_sram_1r1w #(
       .DEPTH(2 * LANES),
-      .WIDTH(HALF_LANES * GRAY_W)
+      .WIDTH(HALF_LANES * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_ref_high (
       .clk_i  (clk_i),
       .we_i   (ref_write && (write_wide_i || write_row_i[0])),
@@ -237,7 +239,8 @@ module tcn_me_search
 
   tcn_sram_1r1w #(
       .DEPTH(32),
-      .WIDTH(WIN_COLS * GRAY_W)
+      .WIDTH(WIN_COLS * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_alt_even (
       .clk_i  (clk_i),
       .we_i   (alt_write && !write_row_i[0]),
@@ -251,7 +254,8 @@ module tcn_me_search
 
   tcn_sram_1r1w #(
       .DEPTH(32),
-      .WIDTH(WIN_COLS * GRAY_W)
+      .WIDTH(WIN_COLS * GRAY_W),
+      .READ_HOLD(1'b0)
   ) u_alt_odd (
       .clk_i  (clk_i),
       .we_i   (alt_write && write_row_i[0]),

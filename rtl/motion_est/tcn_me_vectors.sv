@@ -116,7 +116,8 @@ module tcn_me_vectors
 
   tcn_sram_1r1w #(
       .DEPTH(MAX_FRAMES * G3_ROWS_KEPT * G3_COLS),
-      .WIDTH($bits(tcn_vec_t))
+      .WIDTH($bits(tcn_vec_t)),
+      .READ_HOLD(1'b0)
   ) u_g3_vectors (
       .clk_i  (clk_i),
       .we_i   (write_i && (write_level_i == LEVEL_G3)),
@@ -130,7 +131,8 @@ module tcn_me_vectors
 
   tcn_sram_1r1w #(
       .DEPTH(MAX_FRAMES * G2_ROWS_KEPT * G2_COLS),
-      .WIDTH($bits(tcn_vec_t))
+      .WIDTH($bits(tcn_vec_t)),
+      .READ_HOLD(1'b0)
   ) u_g2_vectors (
       .clk_i  (clk_i),
       .we_i   (write_i && (write_level_i == LEVEL_G2)),

@@ -282,7 +282,8 @@ module tcn_out_axi_wr
   // allocated cannot read the word written in the same cycle
   tcn_sram_1r1w #(
       .DEPTH(AXI_IDS),
-      .WIDTH(AXI_ADDR_W)
+      .WIDTH(AXI_ADDR_W),
+      .READ_HOLD(1'b0)
   ) u_addr_table (
       .clk_i  (clk_i),
       .we_i   (queue_pop),

@@ -66,7 +66,8 @@ module tcn_out_beat_fifo #(
 
   tcn_sram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .READ_HOLD(1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (push),

@@ -234,7 +234,8 @@ module tcn_fetch_axi_rd
   // reorder buffer
   tcn_sram_1r1w #(
       .DEPTH(REORDER_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .WIDTH(AXI_DATA_W),
+      .READ_HOLD(1'b0)
   ) u_reorder (
       .clk_i  (clk_i),
       .we_i   (r_beat && r_known),

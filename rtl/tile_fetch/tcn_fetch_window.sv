@@ -206,7 +206,8 @@ module tcn_fetch_window
   // row store
   tcn_sram_1r1w #(
       .DEPTH(STORE_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .WIDTH(AXI_DATA_W),
+      .READ_HOLD(1'b0)
   ) u_store (
       .clk_i  (clk_i),
       .we_i   (store_we_i),
