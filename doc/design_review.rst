@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Each row gives
+19. Cases 20 and 21 concern the RAM wrappers themselves. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -164,3 +164,28 @@ the failing case, its severity, the change made, and the test that covers it.
      - low
      - None needed. The fetcher delivers five aligned words per row.
      - ``unit/tile_fetch``
+   * - 20
+     - A 1R1W read of the word that is written in the same cycle. Flops
+       return the old word and the register-file macros an undefined one.
+       The writer read its ID address table for every B response, so a
+       stray response for the ID allocated in that cycle read the word
+       being written.
+     - medium
+     - The 1R1W simulation model fails the test on every such read. The
+       writer reads its address table only for responses to issued IDs.
+       The ingress line buffers and the denoiser's row carry, which merge
+       reads and writes onto one-port RAMs, are checked for a read and a
+       write in one cycle and for a request that does not reach the port.
+     - ``formal-out_axi_wr-bmc`` and its cover of a stray response in the
+       allocation cycle, every unit test and top-level case,
+       ``unit/lib_sim``
+   * - 21
+     - Every ASAP7 1R1W instance on macros keeps a hold register as wide as
+       the RAM, about 1,400 flops over the merge's 15 instances, although
+       every user registers the read data in the cycle it arrives.
+     - low
+     - ``READ_HOLD`` is cleared on every instance, which removes 4,294 flop
+       bits from the elaborated design. The simulation model drives X
+       outside the cycle after a read, so a user that relies on the hold
+       fails its tests.
+     - every unit test and top-level case, ``unit/lib``, ``unit/lib_sim``

@@ -130,15 +130,14 @@ Weaknesses
    * - Curve banks
      - The two banks are 7,196 reset flops with 129:1 read multiplexers,
        where a RAM would be smaller.
-   * - RAM read hold in the merge
-     - The ASAP7 1R1W wrapper keeps the last word read in a hold register as
-       wide as the RAM. In the merge that is about 1,400 flops over 15
-       instances, although the merge registers every read in the next cycle
-       and never relies on the hold.
    * - Register-file read during a write
-     - A 1R1W read of the word written in the same cycle returns the old
-       word from flops. The macros' behaviour in that case is not modelled,
-       and the wrapper unit test issues no such read.
+     - A 1R1W read of the word written in the same cycle fails a test
+       through the simulation model, and is proved absent only for the RAMs
+       of the two bus masters and the rectangle writer, within their proof
+       depths. Elsewhere a collision in a state that no test reaches is not
+       seen. The macros' result in that case is not modelled. The one-port
+       model's check for unknown controls cannot fire under Verilator,
+       which has no X.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in

@@ -436,9 +436,37 @@ Storage
 
 RAMs sit behind ``tcn_sram_1p`` and ``tcn_sram_1r1w``, whose simulation
 models are in ``rtl/lib/sim`` and whose ASAP7 variants are in
-``rtl/lib/asap7``. Read data appears one cycle after the read request, holds
-until the next read and is registered before any arithmetic. Clock gates sit
-behind ``tcn_clock_gate``.
+``rtl/lib/asap7``. Read data appears one cycle after the read request and is
+registered before any arithmetic. Clock gates sit behind ``tcn_clock_gate``.
+The 1R1W wrapper has two parameters beyond its shape:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Parameter
+     - Effect
+   * - ``LANES``
+     - The word is written in lanes of ``WIDTH / LANES`` bits. A lane is
+       written only while ``we_i`` and its bit of ``wlane_i`` are both set.
+   * - ``READ_HOLD``
+     - Set, the read data holds until the next read. Clear, it is valid only
+       in the cycle after ``re_i``, and the simulation model drives X in
+       every other cycle. Every instance in the design clears it, because
+       each user registers the read data in the cycle it arrives.
+
+A 1R1W read of a word that is written in the same cycle, with any lane
+enabled, is not allowed, because the register-file macros leave its result
+undefined. The simulation model reports every such read as an error naming
+the instance, which fails the test, and the bounded proofs of the bus
+masters and the rectangle writer, which read the same model, prove it for
+their RAMs. The writer's ID address table is read only for a response to an
+issued ID, because a stray response can carry the ID being allocated in that
+cycle. The one-port model reports an unknown request, and an unknown write
+enable or address while requested. Two units merge reads and writes onto a
+one-port RAM, the ingress line buffers and the denoiser's row carry. Their
+bound checkers assert that a read and a write never meet in a cycle and that
+every request reaches the port.
 
 The ASAP7 variants keep an array of up to 4,096 bits in flops, the flow's
 limit for inferred memories, unless ``MACRO`` is set. A larger array, or one
@@ -450,8 +478,9 @@ power ring, pin access and halo. ``tcn_sram_1p`` chooses among the one-port macr
 (``fakeram7_*`` and ``fakeram_*``, no write mask), ``tcn_sram_1r1w`` among
 the register files ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``. A unit that never reads and writes in the same cycle
-uses ``tcn_sram_1p``. The wrapper holds the last read word itself, because a
-macro's output is not defined after a write or an idle cycle. Each row of
+uses ``tcn_sram_1p``. A macro's output is not defined after a write or an
+idle cycle, so the one-port wrapper, and the 1R1W wrapper with ``READ_HOLD``
+set, keep the last read word in a hold register as wide as the RAM. Each row of
 macros has its own clock gate, opened by that row's access (one gate per row
 of a one-port array, a write gate and a read gate per row of a register
 file), because the macros draw power on every clock edge whatever their

@@ -60,8 +60,14 @@ RTL.
      - The ASAP7 RAM wrappers over behavioural macro models, for shapes that
        land on every macro, several rows and columns of macros, and flops,
        against a reference memory; read data held across writes and idle
-       cycles. ``tcn_fifo_ram`` against ``tcn_fifo`` cycle for cycle for
+       cycles. 1R1W writes with random lane enables, with lanes of 2 to 8 on
+       flops and on every register-file macro, one lane crossing a macro
+       column, and reads without the hold compared in their valid cycle
+       only. ``tcn_fifo_ram`` against ``tcn_fifo`` cycle for cycle for
        six depths and widths, with random rates and flushes.
+   * - ``unit/lib_sim``
+     - The same testbench over the simulation models, whose same-cycle
+       read check is active throughout.
    * - ``model/align_self_test``
      - The vectorized estimator model against a per-candidate loop on four
        sizes with highlights and margins, and the displaced windows against
@@ -318,7 +324,9 @@ Formal proofs
 SymbiYosys proves the queue bounds, the shadow rule, the stage order and
 the abort bound on the job queue, the tile order on the fetch scheduler
 (both unbounded), and the ID, beat-count and response rules of both bus
-masters and the row order of the rectangle writer (bounded). ``make
+masters and the row order of the rectangle writer (bounded). The bounded
+proofs read the 1R1W simulation model, so they also prove that no RAM of
+those units is read in the cycle its word is written. ``make
 formal`` runs them. The proof table, with each depth and the checker
 assertion that mirrors each property in simulation, is in the Formal
 proofs document.
