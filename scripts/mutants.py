@@ -203,14 +203,16 @@ def run_one(row):
 
 STUBS = """
 module tcn_sram_1p #(parameter int unsigned DEPTH = 256, parameter int unsigned WIDTH = 32,
-  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1) (input logic clk_i,
-  input logic req_i, input logic we_i, input logic [AddrW-1:0] addr_i,
+  parameter bit MACRO = 1'b0, localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1) (
+  input logic clk_i, input logic req_i, input logic we_i, input logic [AddrW-1:0] addr_i,
   input logic [WIDTH-1:0] wdata_i, output logic [WIDTH-1:0] rdata_o);
 endmodule
 module tcn_sram_1r1w #(parameter int unsigned DEPTH = 256, parameter int unsigned WIDTH = 32,
+  parameter int unsigned LANES = 1, parameter bit READ_HOLD = 1'b1, parameter bit MACRO = 1'b0,
   localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1) (input logic clk_i,
-  input logic we_i, input logic [AddrW-1:0] waddr_i, input logic [WIDTH-1:0] wdata_i,
-  input logic re_i, input logic [AddrW-1:0] raddr_i, output logic [WIDTH-1:0] rdata_o);
+  input logic we_i, input logic [LANES-1:0] wlane_i, input logic [AddrW-1:0] waddr_i,
+  input logic [WIDTH-1:0] wdata_i, input logic re_i, input logic [AddrW-1:0] raddr_i,
+  output logic [WIDTH-1:0] rdata_o);
 endmodule
 module tcn_clock_gate (input logic clk_i, input logic en_i, input logic test_en_i,
   output logic clk_o);
