@@ -24,6 +24,8 @@ module tcn_denoise_checker
     // row carry macro groups, the own word of each row and then the three shared words
     input logic [10:0] row_read,
     input logic [10:0] row_write,
+    input logic [10:0] row_request_q,
+    input logic [10:0] row_port_write_q,
 
     // output buffering
     input logic       out_push,
@@ -136,6 +138,14 @@ module tcn_denoise_checker
   a_row_carry_port :
   assert property ((row_read & row_write) == '0);
 
+  // every read and write reaches its group's port in the next cycle
+  a_row_carry_request :
+  assert property (!job_start |=> (row_request_q & ~row_port_write_q) == $past(
+      row_read
+  ) && (row_request_q & row_port_write_q) == $past(
+      row_write
+  ));
+
   // emitting slots issue only against free output space
   a_out_space :
   assert property (out_push |-> out_count < 5'(OutDepth));
@@ -195,6 +205,32 @@ bind tcn_denoise tcn_denoise_checker u_checker (
       u_store.g_own_words[2].write,
       u_store.g_own_words[1].write,
       u_store.g_own_words[0].write
+    }),
+    .row_request_q({
+      u_store.g_shared_words[2].request_q,
+      u_store.g_shared_words[1].request_q,
+      u_store.g_shared_words[0].request_q,
+      u_store.g_own_words[7].request_q,
+      u_store.g_own_words[6].request_q,
+      u_store.g_own_words[5].request_q,
+      u_store.g_own_words[4].request_q,
+      u_store.g_own_words[3].request_q,
+      u_store.g_own_words[2].request_q,
+      u_store.g_own_words[1].request_q,
+      u_store.g_own_words[0].request_q
+    }),
+    .row_port_write_q({
+      u_store.g_shared_words[2].write_q,
+      u_store.g_shared_words[1].write_q,
+      u_store.g_shared_words[0].write_q,
+      u_store.g_own_words[7].write_q,
+      u_store.g_own_words[6].write_q,
+      u_store.g_own_words[5].write_q,
+      u_store.g_own_words[4].write_q,
+      u_store.g_own_words[3].write_q,
+      u_store.g_own_words[2].write_q,
+      u_store.g_own_words[1].write_q,
+      u_store.g_own_words[0].write_q
     }),
     .out_push(out_push),
     .out_count(out_count),

@@ -203,7 +203,8 @@ module tcn_pyramid_level
   tcn_sram_1r1w #(
       .DEPTH(MAX_OUT_WIDTH / AccLanes),
       .WIDTH(AccLanes * AccW),
-      .LANES(AccLanes)
+      .LANES(AccLanes),
+      .READ_HOLD(1'b0)
   ) u_acc_ram (
       .clk_i  (clk_i),
       .we_i   (acc_write),

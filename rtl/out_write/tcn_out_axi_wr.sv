@@ -278,16 +278,19 @@ module tcn_out_axi_wr
     end
   end
 
+  // only a response for an issued id reads the table, so a stray one for the id being
+  // allocated cannot read the word written in the same cycle
   tcn_sram_1r1w #(
       .DEPTH(AXI_IDS),
-      .WIDTH(AXI_ADDR_W)
+      .WIDTH(AXI_ADDR_W),
+      .READ_HOLD(1'b0)
   ) u_addr_table (
       .clk_i  (clk_i),
       .we_i   (queue_pop),
       .wlane_i(1'b1),
       .waddr_i(free_id),
       .wdata_i(queue_head.addr),
-      .re_i   (m_axi_bvalid_i),
+      .re_i   (b_match),
       .raddr_i(m_axi_bid_i),
       .rdata_o(b_addr)
   );
