@@ -44,15 +44,18 @@ Targets missed or not measured
        the builder behind that gate is the expected fix and has not been
        made or measured. The RAM macros draw nothing in the gaps.
    * - AXI bytes at most 1.12 of ideal
-     - Missed by ``align_independent4`` and ``align_independent8``, a
-       1024 x 512 scene whose 256 x 256 blocks each move on their own by up
-       to 64 pixels, so that every G2 block has three distinct seeds. They
-       move 1.127 of the ideal bytes with four frames and 1.170 with eight.
-       Writes are at the ideal and the excess is in reads, 1.32 and 1.38
-       times the ideal reads. In an earlier eight-frame run of a similar
-       scene the estimator read 4.33 MB of the 22.5 MB, about 0.86 MB of
-       it, by count of window rows, for the second and third G2 seeds.
-       Every other case of the suite meets the target.
+     - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
+       whose 256 x 256 blocks each move on their own by up to 64 pixels, so
+       that every G2 block has three distinct seeds. It moves 1.142 of the
+       ideal bytes. Writes are at the ideal and the excess is in reads, 1.32
+       times the ideal reads. The estimator's reader keeps the last two
+       beats of every row of three G2 windows per frame, which brought the
+       four-frame case (``align_independent4``) from 1.127 to 1.108 and
+       the eight-frame case from 1.170 to 1.142. By a count of the reader's
+       traffic, the second and third G2 seeds still cost about 0.44 MB of
+       the eight-frame job and the G1 windows about 2.6 MB, so removing
+       every extra seed read would still leave this job above 1.12. Every
+       other case of the suite meets the target.
 
 Failing tests
 -------------
@@ -77,18 +80,19 @@ Failing tests
        count (1.092 of ideal) pass.
    * - ``top/align_independent4``
      - Four frames of a 1024 x 512 scene whose eight 256 x 256 blocks each
-       move on their own by up to 64 pixels. The AXI bytes are 1.127 of
-       the ideal, above 1.12 (see the target above). 41 of 1,073 compared
+       move on their own by up to 64 pixels. The AXI bytes (1.108 of the
+       ideal) pass. 41 of 1,073 compared
        tiles get a vector other than the scene's motion, all of them within
        one tile of an edge between blocks, as in ``align_three_seeds``. The
        design matches the reference model bit for bit, and the merge rate
-       (2.33 pixels per cycle) passes.
+       (2.35 pixels per cycle) passes.
    * - ``top/align_independent8``
      - The same kind of scene with eight frames and the reference in the
-       middle. The AXI bytes are 1.170 of the ideal, and 53 of 2,354
+       middle. The AXI bytes are 1.142 of the ideal, above 1.12 (see the
+       target above), and 53 of 2,354
        compared tiles get a vector other than the scene's motion, 51 of them
        within one tile of an edge between blocks. The design matches the
-       reference model bit for bit, and the merge rate (2.04 pixels per
+       reference model bit for bit, and the merge rate (2.06 pixels per
        cycle) passes.
 
 Weaknesses
