@@ -203,7 +203,8 @@ module tcn_merge_drain
     beat.last = last_q[Latency];
   end
 
-  tcn_merge_out_fifo #(
+  tcn_fifo_ram #(
+      .T    (tcn_px_beat_t),
       .DEPTH(FifoDepth)
   ) u_fifo (
       .clk_i      (clk_i),

@@ -1,5 +1,6 @@
 rtl/pkg/tcn_pkg.sv
 rtl/lib/tcn_fifo.sv
+rtl/lib/tcn_fifo_ram.sv
 rtl/lib/tcn_recip_table.sv
 rtl/lib/sim/tcn_sram_1p.sv
 rtl/lib/sim/tcn_sram_1r1w.sv
