@@ -74,33 +74,38 @@ module tcn_dn_store
   end
 
   // line buffers, one input row each, read four at a time by row parity
-  tcn_dn_pair_t [          LINES-1:0] line_data;
-  logic         [          LINES-1:0] line_pending;
+  // buffers 2k and 2k + 1 share a RAM, with the row parity as the top address bit. a slot reads
+  // one parity, so it reads each RAM once, and every word belongs to one buffer.
+  localparam int unsigned LineRams = LINES / 2;
+  localparam int unsigned LineRamW = $clog2(LineRams);
+
+  tcn_dn_pair_t [       LineRams-1:0] line_data;
+  logic         [       LineRams-1:0] line_pending;
   logic         [THRESHOLD_LINES-1:0] threshold_pending;
 
-  for (genvar b = 0; b < LINES; b++) begin : g_lines
+  for (genvar m = 0; m < LineRams; m++) begin : g_lines
     tcn_dn_ram #(
-        .DEPTH(LINE_DEPTH),
+        .DEPTH(2 * LINE_DEPTH),
         .WIDTH(PairW)
     ) u_line (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .clear_i(clear_i),
-        .read_i(line_read_i && (read_row_i[0] == b[0])),
-        .read_address_i(LINE_ADDR_W'(read_pair_i)),
+        .read_i(line_read_i),
+        .read_address_i({read_row_i[0], LINE_ADDR_W'(read_pair_i)}),
         .write_i        (write_valid_i && write_slot_i.line_write
-                         && (write_slot_i.row[LineSelectW-1:0] == LineSelectW'(b))),
-        .write_address_i(LINE_ADDR_W'(write_slot_i.pair)),
+                         && (write_slot_i.row[LineSelectW-1:1] == LineRamW'(m))),
+        .write_address_i({write_slot_i.row[0], LINE_ADDR_W'(write_slot_i.pair)}),
         .write_data_i(write_data_i),
-        .read_data_o(line_data[b]),
-        .busy_o(line_pending[b])
+        .read_data_o(line_data[m]),
+        .busy_o(line_pending[m])
     );
   end
 
   for (genvar i = 0; i < TAPS - 1; i++) begin : g_line_rows
-    logic [LineSelectW-1:0] select;
+    logic [LineRamW-1:0] select;
 
-    assign select         = LineSelectW'(data_row_q) + LineSelectW'(2 * i);
+    assign select         = LineRamW'(data_row_q[LineSelectW-1:1]) + LineRamW'(i);
     assign line_data_o[i] = line_data[select];
   end
 
