@@ -265,3 +265,32 @@ bind tcn_dn_seq tcn_dn_seq_checker u_seq_checker (
     .issue_i(issue_o),
     .slot_i (slot_o)
 );
+
+module tcn_dn_ram_checker #(
+    parameter int unsigned AddrW = 5
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             read_q,
+    input logic             write_q,
+    input logic [AddrW-1:0] read_address_q,
+    input logic [AddrW-1:0] write_address_q
+);
+
+  // a word is never read and written in one cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(read_q && write_q && (read_address_q == write_address_q)))
+  else $error("word %0d read and written in one cycle", read_address_q);
+
+endmodule
+
+bind tcn_dn_ram tcn_dn_ram_checker #(
+    .AddrW(AddrW)
+) u_ram_checker (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .read_q         (read_q),
+    .write_q        (write_q),
+    .read_address_q (read_address_q),
+    .write_address_q(write_address_q)
+);
