@@ -85,12 +85,12 @@ Weaknesses
    * - Weakness
      - Detail
    * - Macro count
-     - The elaborated synthesis build holds 207 RAM macros, where tens
+     - The elaborated synthesis build holds 203 RAM macros, where tens
        were planned. They were counted by type under each unit after Yosys
        read it with read_slang and flattened it. The fetcher has 40 (its
        row store 36, its reorder buffer 4), the merge 42, the estimator 42,
-       ingress 39, the denoiser 38 (the row carry 22, the line, column and
-       threshold buffers 16) and the writer 6. Apart from the estimator's
+       ingress 39, the denoiser 34 (the row carry 22, the line, column and
+       threshold buffers 12) and the writer 6. Apart from the estimator's
        vector stores, every register-file array uses more than half of
        each macro word, so write lanes would not shrink it further. The
        ingress defect line buffers are 14 one-port macros whose 24-bit

@@ -176,10 +176,12 @@ Stores
      - Use
    * - line buffers
      - 8 x 32 x 64 bits, 1R1W
-     - 8 register files
+     - 4 register files
      - Input row ``r`` is written to buffer ``r mod 8``. A slot reads the
        four buffers of its row's parity, which hold rows ``r - 8`` to
-       ``r - 2``, before the same slot overwrites row ``r - 8``.
+       ``r - 2``, before the same slot overwrites row ``r - 8``. Buffers
+       ``2k`` and ``2k + 1`` share a 64-word register file, addressed by
+       the row parity and the pair.
    * - thresholds
      - 4 x 32 x 30 bits, 1R1W
      - 4 register files
@@ -241,7 +243,8 @@ and the first row of the next. No macro written in row 39 is read in row 0,
 and row 39 has at least nine slots, so no macro is read and written in one
 cycle. Line buffer and threshold writes land 4 and 16 cycles after their
 slot issues, well before any later slot reads the same word, since a row has
-at least nine slots.
+at least nine slots. A slot reads one parity of the line buffers and so
+one word of each of their register files.
 
 Pipeline
 ~~~~~~~~
@@ -341,8 +344,8 @@ writes it back three cycles later. The newest of the writes still on the
 way to the RAM replaces the read data. The drain reads a finished half
 only while the output FIFO has room for every read in flight. The next
 tile's first pass may write into a half that is still draining, as long as
-it stays behind the drain reads. The FIFO reads ahead from its RAM into two
-output registers, so it passes one pair per cycle.
+it stays behind the drain reads. The output FIFO is a ``tcn_fifo_ram`` and
+passes one pair per cycle.
 
 The word queue (four entries of 576 bits), the tap registers, the two
 header FIFOs, the statistics sums and the pipeline registers of the weight
@@ -514,4 +517,5 @@ with three output registers. An entry goes straight to the output
 registers while the RAM is empty and there is room, so the output is valid
 in the cycle after the push, as in ``tcn_fifo``. Otherwise it is written to
 the RAM and read back early enough that a stream leaves at one entry per
-cycle. The ingress raw and pyramid burst buffers use it.
+cycle. The ingress raw and pyramid burst buffers and the merge output FIFO
+use it.
