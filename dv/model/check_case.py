@@ -205,16 +205,17 @@ class Checker:
                         f"<= {spec['max_wait']}", wait <= spec["max_wait"])
 
     def check_denoise(self, spec):
-        n = spec.get("job", 0)
-        image, source = self.output(n)
-        change = np.abs(image - self.arrays[f"merged_{n}"])
-        if "max_change" in spec:
-            self.report(f"job {n} {source} max change by the denoiser", int(change.max()),
-                        f"<= {spec['max_change']}", change.max() <= spec["max_change"])
-        if "min_changed" in spec:
-            changed = float(np.count_nonzero(change) / change.size)
-            self.report(f"job {n} {source} fraction changed by the denoiser", f"{changed:.4f}",
-                        f">= {spec['min_changed']}", changed >= spec["min_changed"])
+        for n in spec.get("jobs", [spec.get("job", 0)]):
+            image, source = self.output(n)
+            change = np.abs(image - self.arrays[f"merged_{n}"])
+            if "max_change" in spec:
+                self.report(f"job {n} {source} max change by the denoiser", int(change.max()),
+                            f"<= {spec['max_change']}", change.max() <= spec["max_change"])
+            if "min_changed" in spec:
+                changed = float(np.count_nonzero(change) / change.size)
+                self.report(f"job {n} {source} fraction changed by the denoiser",
+                            f"{changed:.4f}", f">= {spec['min_changed']}",
+                            changed >= spec["min_changed"])
 
     def check_vectors(self, spec):
         # the records are the model's, and the memory compare holds the design's to them
