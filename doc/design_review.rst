@@ -70,7 +70,10 @@ the failing case, its severity, the change made, and the test that covers it.
      - medium
      - Pixels at the ceiling in either frame are left out of the SAD, and a
        block with under a quarter counted takes its neighbour's vector.
-     - ``align_bracket_clip``
+     - ``align_bracket_clip`` compares the vectors of the textured tiles
+       and of the four highlight tiles with the scene motion. One highlight
+       tile of the shortest frame is 2 pixels off, so the case fails (see
+       the Known issues document).
    * - 8
      - The 2-pixel halo makes a 48-byte row cost four beats, so whole-window
        reuse reaches 1.21 to 1.24 of the ideal byte count.

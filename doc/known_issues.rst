@@ -63,6 +63,16 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top/align_bracket_clip``
+     - The highlight of this three-frame bracket is clipped in the reference
+       and the middle frame, so the shortest frame fills it. Of the four
+       tiles that hold the highlight, tile (3, 4) of the shortest frame,
+       72% of it at the ceiling, gets the vector (-5, 4) where the scene
+       moves by (-6, 4), so that frame is read 2 pixels off. 61 of the
+       tile's pixels lie more than 30% from the noiseless truth, along the
+       edge of the highlight. The design matches the reference model bit
+       for bit, and every textured tile away from the highlight gets the
+       scene's motion.
    * - ``top/align_three_seeds``
      - Every 256 x 256 block of this 512 x 512 scene moves on its own, by up
        to 64 pixels, so every G2 block searches three distinct seeds. 18 of

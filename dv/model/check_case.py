@@ -239,6 +239,12 @@ class Checker:
             if "tiles" in spec:
                 self.report(f"job {n} named tiles not compared", missing, "0", missing == 0)
 
+            # tiles the truth rule leaves out, such as those at the ceiling, against the case's motion
+            for slot, k, j, dx, dy in spec.get("expected", []):
+                found = record_vectors(records, slot).reshape(truth[slot].shape)[k, j]
+                self.report(f"job {n} slot {slot} tile {k},{j} vector", f"{found[0]},{found[1]}",
+                            f"== {dx},{dy}", (int(found[0]), int(found[1])) == (dx, dy))
+
     def run(self):
         if self.model_only:
             print("model only: status, byte counts and cycle counts are not checked")
