@@ -54,7 +54,10 @@ the failing case, its severity, the change made, and the test that covers it.
      - medium
      - A remainder step after the Newton step corrects the quotient, so the
        result is correctly rounded.
-     - ``test-normalizer`` sweeps every weight sum near full scale
+     - ``unit/normalizer`` against exact division for every weight sum
+       from 1 to 2048 at nine sums near full scale and one random sum,
+       and 200,000 random sums. The sums of the failing case are not
+       among the fixed levels.
    * - 6
      - A static burst with a highlight above the clip level returns
        ``16 * (clip - black)`` instead of its input; weight was zero at the
@@ -111,14 +114,19 @@ the failing case, its severity, the change made, and the test that covers it.
      - high
      - Ingress stores the black-subtracted value plus a pedestal; the merge
        removes it as a signed value and clamps only after normalization.
-     - ``pedestal_shadows``
+     - ``pedestal_shadows`` checks the stored frames and the output
+       bit for bit against the model. No case measures the bias or the gain
+       of a burst near black (see the Known issues document).
    * - 13
      - Where every frame is clipped, a burst returned the largest frame
        value, not the reference, so noisy highlights were biased upward.
      - medium
      - The output comes from the frame with the largest gain, the reference
        winning ties, so a burst returns its reference.
-     - ``clip_rules``, ``invariant_static``
+     - ``unit/merge`` (every frame clipped in a noisy burst, and in brackets
+       whose largest gain is shared), ``clip_rules`` (the largest gain in a
+       bracket). ``invariant_static`` reaches the fallback only with equal
+       frames, so it cannot show which frame was chosen.
    * - 14
      - Noisy flat tiles get differing vectors, so the equal-vector reuse
        rule misses and a four-frame job reaches 1.16 of the ideal bytes.

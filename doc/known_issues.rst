@@ -173,6 +173,25 @@ Weaknesses
      - A 1R1W read of the word written in the same cycle returns the old
        word from flops. The macros' behaviour in that case is not modelled,
        and the wrapper unit test issues no such read.
+   * - Normalizer failing point
+     - The unit testbench of the normalizer sweeps every weight sum at nine
+       fixed sums near full scale and one random sum, but the sums of the
+       design review's failing case (weight sums of 513 and 514 with every
+       contribution at 60,000) are not among them, so that exact case is
+       met only by chance.
+   * - Shadows near black
+     - ``pedestal_shadows`` checks the pedestal arithmetic bit for bit. No
+       case measures the bias of a burst near black or its gain over the
+       reference. On the case's four-frame job the model gives a gain of
+       5.5 dB and a bias under 0.1 DN with the pedestal at 200, and 5.6 dB
+       and the same bias with the pedestal at 0, so the scene cannot show
+       the fault of clamping at black.
+   * - Reset of an idle block
+     - Every case starts from a reset of an idle block, but an access in the
+       first cycle after the release is made only after resets in
+       mid-traffic (``reset_mid_traffic`` and ``reset_align_phases``). The
+       second reset of ``reset_mid_traffic`` is followed by ordinary
+       accesses.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in
