@@ -99,6 +99,10 @@ every byte written with the model's memory image.
        the fallback frame.
    * - ``defect_on_off``
      - Hot and cold pixels replaced or passed through.
+   * - ``write_backpressure``
+     - Defect replacement and pyramid writes of a 256 x 64 burst with AW
+       and W ready in 8% and 10% of cycles, so that the stream stalls.
+       Only the memory image is checked. That the line buffers fill is not.
    * - ``pedestal_shadows``
      - Shadows near black with per-channel black levels and a pedestal.
    * - ``pyramid``
@@ -153,6 +157,9 @@ every byte written with the model's memory image.
      - A static eight-frame burst gains at least 8.5 dB over its reference.
    * - ``throughput``
      - A four-frame 1024 x 768 job: merge rate, AXI bytes and float bound.
+   * - ``throughput_aligned``
+     - The same job aligned, with three shifted alternates and a highlight:
+       merge rate, AXI bytes, float bound and vectors on at least 600 tiles.
    * - ``align_global``
      - Global shifts of 4, 12, 16, 20 and 124 raw pixels, horizontal,
        vertical and diagonal, with the reference not first in one job.
@@ -164,7 +171,10 @@ every byte written with the model's memory image.
        with 2-pixel last tiles and the Bayer phase 2.
    * - ``align_bracket_clip``
      - A moving bracket whose highlight is clipped in every frame but the
-       shortest, which fills it from its displaced window.
+       shortest, which fills it from its displaced window. Besides the
+       textured tiles, the four tiles of the highlight must get the scene's
+       motion in both alternates. One of them does not, so the case fails
+       (see the Known issues document).
    * - ``align_lamp``
      - A lamp at the ceiling beside textured tiles. The candidates that
        overlap it must not win, and the tiles beside it are named in the
@@ -192,6 +202,11 @@ every byte written with the model's memory image.
        blocks each move on their own by up to 64 pixels, so that every G2
        block searches three distinct seeds: AXI bytes, merge rate and
        vectors.
+   * - ``align_three_seeds``
+     - The same kind of scene at 512 x 512 with four frames, where each of
+       the four 256 x 256 blocks moves on its own: merge rate, AXI bytes
+       and vectors on at least 150 tiles. The vectors fail (see the Known
+       issues document).
    * - ``denoise_bayer_phases``
      - Noisy bursts of 2 to 8 frames in all four Bayer phases at 98 x 70,
        66 x 130, 130 x 66 and 66 x 66, so that rectangles cross tile borders
@@ -201,11 +216,13 @@ every byte written with the model's memory image.
    * - ``denoise_lines``
      - Vertical and horizontal lines of high and low contrast 3 and 4 pixels
        from the frame edges, from tile borders and from rectangle borders,
-       at 130 x 98 and 98 x 130, where at least 90% of pixels must change.
+       at 130 x 98 and 98 x 130, where at least 90% of the pixels of each
+       job must change.
    * - ``denoise_steps_phases``
      - Step edges at the same distances in all four Bayer phases, at widths
        of 100, 162, 94 and 226 and with last tile rows of 6, 2, 4 and 6
-       rows, for ``H`` of 24 to 160 and per-channel noise values.
+       rows, for ``H`` of 24 to 160 and per-channel noise values. At least
+       90% of the pixels of each job must change.
    * - ``denoise_widths``
      - Four denoised jobs of widths 194, 64, 258 and 126 pushed back to
        back, so that each merge overlaps the next ingest.
@@ -241,6 +258,10 @@ every byte written with the model's memory image.
      - Two exposure-matched video jobs with about 6,000 idle cycles between
        them, during which three frames are dropped, under the idle gate
        check.
+   * - ``power_video``
+     - Four aligned two-exposure 128 x 64 video jobs with the curve, each
+       followed by 40,000 idle cycles. ``make test`` checks the memory image
+       only, and ``make power`` takes its activity.
    * - ``idle_wake_first_beat``
      - Aligned jobs after idle gaps of 2,000 cycles and more following a
        completed job. The first beat of one job is offered in the cycle
@@ -282,9 +303,9 @@ every byte written with the model's memory image.
      - Four responses for IDs that are not outstanding: counted, no halt,
        the job still bit-exact.
    * - ``reset_mid_traffic``
-     - Reset with sixteen reads outstanding and again with W beats owed,
-       every port used in the first cycle after reset, and a job right
-       after each reset.
+     - Reset with sixteen reads outstanding, with every port used in the
+       first cycle after it, and again with W beats owed, followed by
+       ordinary accesses. A job runs right after each reset.
    * - ``reset_align_phases``
      - Reset inside an aligned job's last frame while the pyramid is built
        and ingest W beats are owed, and reset during an aligned merge
@@ -296,15 +317,16 @@ within 64 cycles of the later of the halt start and the last response or
 owed W beat, with nothing outstanding by then.
 
 The ``align`` cases compare the vectors in the model's statistics records
-with the motion of the scene, on every full tile whose truth is
-unambiguous. Such a tile has texture above the case's ``min_texture``
-(standard deviation of its 2 x 2 means, in DN), no pixel within 64 DN of
-the clip level in the reference or at the displaced position, and a
-displaced tile that lies inside the frame and inside exactly one region of
-uniform motion. The memory compare then holds the design's records to the
-model's. Scenes for these cases use the ``layered`` texture, whose coarse
-waves keep G2 and G3 textured, and a ``margin`` drawn around the frame so
-that a shift brings in new content instead of wrapping.
+with the motion of the scene, on every full tile whose truth is unambiguous
+and on any tile that the case names with its expected vector. A tile's truth
+is unambiguous when it has texture above the case's ``min_texture``
+(standard deviation of its 2 x 2 means, in DN), no pixel within 64 DN of the
+clip level in the reference or at the displaced position, and a displaced
+tile that lies inside the frame and inside exactly one region of uniform
+motion. The memory compare then holds the design's records to the model's.
+Scenes for these cases use the ``layered`` texture, whose coarse waves keep
+G2 and G3 textured, and a ``margin`` drawn around the frame so that a shift
+brings in new content instead of wrapping.
 
 Bound checkers
 --------------
@@ -458,7 +480,103 @@ is missing from the data.
      - none, although ``stall_pyramid_narrow`` aims at it (see the Known
        issues document)
 
-Planned
--------
+Power
+-----
 
-The idle-gap power measurement is not collected yet.
+``make power`` takes the register activity of a ``power_video`` run into
+OpenSTA on the synthesized netlist and compares the dynamic power of the
+idle gaps with that of the jobs. The target is at most 10%, and the figure
+in the Known issues document, 16.3%, misses it. ``make test`` runs the same
+case for its memory image only. In every case the idle gate checker
+requires the unit gates to be closed once the block has been idle for 64
+cycles.
+
+Acceptance requirements
+-----------------------
+
+Each requirement of the acceptance list is traced below to the tests that
+check it. "Bit-exact" means the memory image is compared with the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requirement
+     - Tests and checks
+   * - Weights within 0 to 1
+     - The merge checker's assertions "alternate weight above one" and
+       "contribution weight above two" in every top-level case and in
+       ``unit/merge``. ``model/self_test`` holds a million random weights
+       to 0 to 256 and, within the truncation of the table, to
+       ``256 - 256 K d^2 / var``.
+   * - A region where every alternate is rejected returns the reference
+       exactly
+     - ``invariant_reject`` compares every pixel of a region inside the
+       offset rectangle with ``16 * (s - PEDESTAL)`` of the stored
+       reference. ``unit/merge`` and ``model/self_test`` check the same on
+       random tiles.
+   * - A static noiseless burst returns its input
+     - ``invariant_static`` compares every pixel of both jobs, including
+       pixels above the clip level, with the stored reference scaled the
+       same way. ``model/self_test`` checks the same for 2, 4 and 8 frames.
+   * - A displaced window off the frame edge
+     - ``align_edges``, bit-exact, with windows past all four edges. The
+       model's displaced windows are checked against direct indexing in
+       ``model/align_self_test``. Cover points ``window_off_left`` to
+       ``window_off_bottom``.
+   * - Highlights clipped in every frame but the shortest
+     - ``cover_bracket8`` bit-exact, and ``align_bracket_clip`` bit-exact
+       with the highlight tiles' vectors, which fail for one tile. Cover
+       point ``clipped_but_shortest``.
+   * - Widths not a multiple of 32 in all four Bayer phases
+     - ``bayer_phases`` (widths 66, 98, 130 and 66 in phases 0 to 3),
+       ``denoise_bayer_phases`` and ``denoise_steps_phases``, all
+       bit-exact. Cover points ``partial_width_bayer0`` to
+       ``partial_width_bayer3``.
+   * - An SLVERR or abort with sixteen reads outstanding
+     - ``error_read_slverr`` and ``abort_reads`` require at least sixteen
+       reads outstanding when the halt starts, the drain bound, no request
+       during the halt and a clean job after it. ``error_read_decerr`` does
+       the same with DECERR.
+   * - Merge rate of at least 1.8 input pixels per cycle, four frames,
+       80-cycle read latency, random write backpressure
+     - ``throughput``, ``throughput_aligned`` and
+       ``throughput_denoise_curve``, with AW and W ready in 70% of cycles.
+   * - Within 1 LSB of 20 bits on 99.9% of pixels and never more than 4
+       LSB
+     - ``float_bound``, ``psnr``, ``throughput``, ``throughput_aligned``
+       and ``video_pair``. The float model merges with the model's own
+       weights and fallback frame, so the bound covers accumulation and
+       normalization. The weights themselves are checked by
+       ``model/self_test``.
+   * - PSNR gain of a static eight-frame burst of at least 8.5 dB
+     - ``psnr``
+   * - AXI bytes per job at most 1.12 of ideal
+     - ``throughput``, ``throughput_aligned``, ``throughput_denoise``,
+       ``throughput_denoise_curve``, ``align_rate``, ``align_burst8``,
+       ``align_video``, ``align_flat_margin`` and ``align_three_seeds``.
+       ``align_independent4`` and ``align_independent8`` miss it.
+   * - Idle gap at most 10% of active dynamic power by ``make power``
+     - ``make power`` on ``power_video``, missed (see Power above).
+   * - Reset alone
+     - Every case starts from a reset with every register at a random
+       value. No case accesses a port in the first cycle after the reset of
+       an idle block.
+   * - Reset in mid-traffic
+     - ``reset_mid_traffic`` and ``reset_align_phases`` require sixteen
+       reads outstanding, or W beats owed, or a frame still streaming, when
+       each reset starts, and a bit-exact job after it.
+   * - An access in the first cycle after reset
+     - The first reset of ``reset_mid_traffic`` and both resets of
+       ``reset_align_phases``: an APB write and read without wait states,
+       ready high on the stream, R and B ports, a start of frame and stray R
+       and B responses offered at the first edge and taken at the next, and
+       no AR, AW or W for two cycles.
+   * - Backpressure, errors and reset under traffic, from a random initial
+       state, with assertions on
+     - Every case and unit testbench runs with Verilator assertions on and
+       random initial values. Ready percentages are drawn from 60 to 100
+       unless a case sets them, and ``write_backpressure``,
+       ``curve_abort``, ``denoise_abort`` and ``denoise_statistics`` set
+       them low. Errors are covered by the ``error_`` cases, resets by the
+       cases above.
