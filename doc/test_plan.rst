@@ -23,8 +23,9 @@ RTL.
      - Windows against a behavioural model for jobs of 2 to 8 frames, widths
        and heights with partial tiles down to 2 pixels, reference index not
        0, random merge backpressure, estimator reads interleaved, reordered
-       and interleaved read data with 80-cycle latency, AXI rules, and the
-       read byte count against the ideal.
+       and interleaved read data with 80-cycle latency, and AXI rules.
+       Without alignment every needed beat must be read exactly once, and
+       with it no more bytes than whole windows would take.
    * - ``unit/merge``
      - Tiles of 2 to 8 frames with random windows and parameters, the four
        clip situations, rejected alternates returning the reference, partial
