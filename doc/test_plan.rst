@@ -109,7 +109,9 @@ every byte written with the model's memory image.
    * - ``pyramid``
      - G1, G2 and G3 read back from memory, with clamped edges.
    * - ``statistics``
-     - Statistics records of a five-frame bracket, buffers above 4 GB.
+     - Statistics records of a five-frame bracket, buffers above 4 GB, and
+       a tile rejected in every alternate that must return the reference
+       exactly.
    * - ``exposure_match``
      - A late push and a dropped frame in a two-exposure stream.
    * - ``stream_faults``
@@ -153,7 +155,8 @@ every byte written with the model's memory image.
      - A noisy bracket against the float model.
    * - ``cover_bracket8``
      - An eight-frame bracket with a highlight clipped in every frame but
-       the shortest, and a tile rejected in every alternate.
+       the shortest, and a tile rejected in every alternate that must
+       return the reference exactly.
    * - ``psnr``
      - A static eight-frame burst gains at least 8.5 dB over its reference.
    * - ``throughput``
@@ -514,8 +517,9 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        exactly
      - ``invariant_reject`` compares every pixel of a region inside the
        offset rectangle with ``16 * (s - PEDESTAL)`` of the stored
-       reference. ``unit/merge`` and ``model/self_test`` check the same on
-       random tiles.
+       reference, and ``statistics`` and ``cover_bracket8`` do the same in
+       brackets of five and eight frames. ``unit/merge`` and
+       ``model/self_test`` check it on random tiles.
    * - A static noiseless burst returns its input
      - ``invariant_static`` compares every pixel of both jobs, including
        pixels above the clip level, with the stored reference scaled the
