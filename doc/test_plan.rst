@@ -566,7 +566,7 @@ check it. "Bit-exact" means the memory image is compared with the model's.
    * - Reset alone
      - Every case starts from a reset with every register at a random
        value. No case accesses a port in the first cycle after the reset of
-       an idle block.
+       an idle block (see the Known issues document).
    * - Reset in mid-traffic
      - ``reset_mid_traffic`` and ``reset_align_phases`` require sixteen
        reads outstanding, or W beats owed, or a frame still streaming, when
@@ -583,5 +583,5 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        random initial values. Ready percentages are drawn from 60 to 100
        unless a case sets them, and ``write_backpressure``,
        ``curve_abort``, ``denoise_abort`` and ``denoise_statistics`` set
-       them low. Errors are covered by the ``error_`` cases, resets by the
-       cases above.
+       them low. The ``error_`` cases inject error responses and the reset
+       cases above reset the block, each while bursts are outstanding.
