@@ -66,6 +66,16 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top/align_bracket_clip``
+     - The highlight of this three-frame bracket is clipped in the reference
+       and the middle frame, so the shortest frame fills it. Of the four
+       tiles that hold the highlight, tile (3, 4) of the shortest frame,
+       72% of it at the ceiling, gets the vector (-5, 4) where the scene
+       moves by (-6, 4), so that frame is read 2 pixels off. 61 of the
+       tile's pixels lie more than 30% from the noiseless truth, along the
+       edge of the highlight. The design matches the reference model bit
+       for bit, and every textured tile away from the highlight gets the
+       scene's motion.
    * - ``top/align_three_seeds``
      - Every 256 x 256 block of this 512 x 512 scene moves on its own, by up
        to 64 pixels, so every G2 block searches three distinct seeds. 18 of
@@ -169,6 +179,25 @@ Weaknesses
        seen. The macros' result in that case is not modelled. The one-port
        model's check for unknown controls cannot fire under Verilator,
        which has no X.
+   * - Normalizer failing point
+     - The unit testbench of the normalizer sweeps every weight sum at nine
+       fixed levels near full scale and one random level, but the sums of
+       the design review's failing case (weight sums of 513 and 514 with
+       every contribution at 60,000) are not among them, so that exact case
+       is met only by chance.
+   * - Shadows near black
+     - ``pedestal_shadows`` checks the pedestal arithmetic bit for bit. No
+       case measures the bias of a burst near black or its gain over the
+       reference. On the case's four-frame job the model gives a gain of
+       5.5 dB and a bias under 0.1 DN with the pedestal at 200, and 5.6 dB
+       and the same bias with the pedestal at 0, so the scene cannot show
+       the fault of clamping at black.
+   * - Reset of an idle block
+     - Every case starts from a reset of an idle block, but an access in the
+       first cycle after the release is made only after resets in
+       mid-traffic (``reset_mid_traffic`` and ``reset_align_phases``). The
+       second reset of ``reset_mid_traffic`` is followed by ordinary
+       accesses.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in
