@@ -55,9 +55,10 @@ the failing case, its severity, the change made, and the test that covers it.
      - A remainder step after the Newton step corrects the quotient, so the
        result is correctly rounded.
      - ``unit/normalizer`` against exact division for every weight sum
-       from 1 to 2048 at nine levels near full scale and one random level,
-       and 200,000 random sums. The sums of the failing case are not among
-       the fixed levels (see the Known issues document).
+       from 1 to 2048 at eleven fixed levels and one random level, and
+       200,000 random sums. The levels include every contribution at
+       60,000, in output units and in sixteenths, so sums of 513 and 514
+       at that level are checked.
    * - 6
      - A static burst with a highlight above the clip level returns
        ``16 * (clip - black)`` instead of its input; weight was zero at the

@@ -179,12 +179,6 @@ Weaknesses
        seen. The macros' result in that case is not modelled. The one-port
        model's check for unknown controls cannot fire under Verilator,
        which has no X.
-   * - Normalizer failing point
-     - The unit testbench of the normalizer sweeps every weight sum at nine
-       fixed levels near full scale and one random level, but the sums of
-       the design review's failing case (weight sums of 513 and 514 with
-       every contribution at 60,000) are not among them, so that exact case
-       is met only by chance.
    * - Shadows near black
      - ``pedestal_shadows`` checks the pedestal arithmetic bit for bit. No
        case measures the bias of a burst near black or its gain over the

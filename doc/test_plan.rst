@@ -32,8 +32,9 @@ RTL.
        tiles down to 2 x 2, back-to-back tiles, output backpressure,
        statistics, and cycles per full tile.
    * - ``unit/normalizer``
-     - Every weight sum from 1 to 2048 with sums near full scale and random
-       sums, non-positive sums and the zero weight sum.
+     - Every weight sum from 1 to 2048 with sums near full scale, with
+       every contribution at 60,000 and with random contributions, then
+       non-positive sums and the zero weight sum.
    * - ``model/self_test``
      - The model's normalization against exact fractions, the three
        invariants, the vectorized merge, pyramid and denoiser against

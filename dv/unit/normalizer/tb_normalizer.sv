@@ -121,7 +121,9 @@ module tb_normalizer;
         16 * OutMax + 7,
         1 << 24,
         (1 << 24) - 1,
-        123456789 / 7
+        123456789 / 7,
+        60000 * 16,
+        60000
     };
     void'($urandom(seed));
     repeat (4) @(posedge clk);
