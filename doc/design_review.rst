@@ -126,8 +126,8 @@ the failing case, its severity, the change made, and the test that covers it.
        winning ties, so a burst returns its reference.
      - ``unit/merge`` (every frame clipped in a noisy burst, and in brackets
        whose largest gain is shared), ``clip_rules`` (the largest gain in a
-       bracket). ``invariant_static`` reaches the fallback only with equal
-       frames, so it cannot show which frame was chosen.
+       bracket), ``clip_burst_reference`` (a noisy burst clipped in every
+       frame returns its reference exactly).
    * - 14
      - Noisy flat tiles get differing vectors, so the equal-vector reuse
        rule misses and a four-frame job reaches 1.16 of the ideal bytes.

@@ -186,12 +186,6 @@ Weaknesses
        5.5 dB and a bias under 0.1 DN with the pedestal at 200, and 5.6 dB
        and the same bias with the pedestal at 0, so the scene cannot show
        the fault of clamping at black.
-   * - Reset of an idle block
-     - Every case starts from a reset of an idle block, but an access in the
-       first cycle after the release is made only after resets in
-       mid-traffic (``reset_mid_traffic`` and ``reset_align_phases``). The
-       second reset of ``reset_mid_traffic`` is followed by ordinary
-       accesses.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in

@@ -108,6 +108,10 @@ every byte written with the model's memory image.
    * - ``clip_rules``
      - Clipped alternate, clipped reference, and every frame clipped with
        the fallback frame.
+   * - ``clip_burst_reference``
+     - A noisy four-frame burst with a square clipped in every frame below
+       the raw ceiling, so the frames differ there, returns the reference
+       exactly in that square.
    * - ``defect_on_off``
      - Hot and cold pixels replaced or passed through.
    * - ``write_backpressure``
@@ -320,6 +324,10 @@ every byte written with the model's memory image.
      - Reset with sixteen reads outstanding, with every port used in the
        first cycle after it, and again with W beats owed, followed by
        ordinary accesses. A job runs right after each reset.
+   * - ``reset_idle_access``
+     - Reset of the idle block before the first job and after a completed
+       job, with every port used in the first cycle after each, then a job
+       after each.
    * - ``reset_align_phases``
      - Reset inside an aligned job's last frame while the pyramid is built
        and ingest W beats are owed, and reset during an aligned merge
@@ -577,15 +585,16 @@ check it. "Bit-exact" means the memory image is compared with the model's.
      - ``make power`` on ``power_video``, missed (see Power above).
    * - Reset alone
      - Every case starts from a reset with every register at a random
-       value. No case accesses a port in the first cycle after the reset of
-       an idle block (see the Known issues document).
+       value. ``reset_idle_access`` resets the idle block before its first
+       job and again after a completed job, each time with every port used
+       in the first cycle after the release.
    * - Reset in mid-traffic
      - ``reset_mid_traffic`` and ``reset_align_phases`` require sixteen
        reads outstanding, or W beats owed, or a frame still streaming, when
        each reset starts, and a bit-exact job after it.
    * - An access in the first cycle after reset
      - The first reset of ``reset_mid_traffic`` and both resets of
-       ``reset_align_phases``: an APB write and read without wait states,
+       ``reset_align_phases`` and ``reset_idle_access``: an APB write and read without wait states,
        ready high on the stream, R and B ports, a start of frame and stray R
        and B responses offered at the first edge and taken at the next, and
        no AR, AW or W for two cycles.
