@@ -95,13 +95,15 @@ bit-exact against the reference model.
 | Figure | Target | Measured | Case |
 |---|---|---|---|
 | Merge input pixels per cycle, four frames, 1024x768, alignment off | >= 1.8 | 2.662 | `throughput` |
-| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.602 | `throughput_aligned` |
+| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.572 | `throughput_aligned` |
 | Merge input pixels per cycle, four frames, 1024x768, denoiser and curve on | >= 1.8 | 2.661 | `throughput_denoise_curve` |
 | Merge input pixels per cycle, two frames, 1024x768, denoiser on | >= 1.8 | 2.345 | `throughput_denoise` |
 | AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.068 (aligned), 1.051 (denoiser and curve) | `throughput`, `throughput_aligned`, `throughput_denoise_curve` |
 | AXI bytes over ideal, aligned eight-frame burst | <= 1.12 | 1.067 | `align_burst8` |
-| AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.050 | `align_video` |
+| AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.046 | `align_video` |
 | AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.092 | `align_three_seeds` |
+| AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.108 | `align_independent4` |
+| AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.142 (missed, see known issues) | `align_independent8` |
 | Pixels within 1 LSB of the float model | >= 99.9% | 100% | `float_bound`, `psnr`, `throughput` |
 | Largest error against the float model | <= 4 LSB | 0.5 LSB | same |
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
