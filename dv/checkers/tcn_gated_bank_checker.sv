@@ -125,3 +125,76 @@ bind tcn_out_curve tcn_gated_bank_checker #(
     .en_i  ({g_bank[1].bank_write, g_bank[0].bank_write}),
     .bank_i({even_points[1], odd_points[1], even_points[0], odd_points[0]})
 );
+
+bind tcn_ingress_pyramid tcn_gated_bank_checker #(
+    .WIDTH($bits(
+        {
+          in_frame_q,
+          alloc_slot_q,
+          frame_slot_q,
+          slot_busy_q,
+          col_q,
+          row_q,
+          last_col_q,
+          last_row_q,
+          context_q[0],
+          context_q[1],
+          valid_s1,
+          valid_s2,
+          valid_s3,
+          valid_s4,
+          valid_s5,
+          px_s1,
+          pair_s2,
+          line_word_q,
+          g1_s5,
+          filter_busy,
+          level_valid,
+          level_pixel,
+          writer_busy,
+          writer_space,
+          state_q,
+          grant_q,
+          req_q,
+          level_done_q,
+          written_q,
+          written_tag_q
+        }
+    ))
+) u_gate_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .en_i(gate_enable),
+    .bank_i({
+      in_frame_q,
+      alloc_slot_q,
+      frame_slot_q,
+      slot_busy_q,
+      col_q,
+      row_q,
+      last_col_q,
+      last_row_q,
+      context_q[0],
+      context_q[1],
+      valid_s1,
+      valid_s2,
+      valid_s3,
+      valid_s4,
+      valid_s5,
+      px_s1,
+      pair_s2,
+      line_word_q,
+      g1_s5,
+      filter_busy,
+      level_valid,
+      level_pixel,
+      writer_busy,
+      writer_space,
+      state_q,
+      grant_q,
+      req_q,
+      level_done_q,
+      written_q,
+      written_tag_q
+    })
+);

@@ -34,6 +34,7 @@ module tcn_idle_gate_checker
     input logic                 b_stray_i,
 
     input logic        ingress_gate_en_i,
+    input logic        pyramid_gate_en_i,
     input logic        fetch_gate_en_i,
     input logic        estimator_gate_en_i,
     input logic        merge_gate_en_i,
@@ -104,13 +105,14 @@ module tcn_idle_gate_checker
 
   // unit gates
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    quiet && quiet_q >= IDLE_CYCLES |-> !ingress_gate_en_i && !fetch_gate_en_i &&
+    quiet && quiet_q >= IDLE_CYCLES |-> !ingress_gate_en_i && !pyramid_gate_en_i && !fetch_gate_en_i &&
       !estimator_gate_en_i && !merge_gate_en_i && !denoise_gate_en_i && !writer_gate_en_i)
   else
     $error(
-        "gates open after %0d idle cycles: ingress %0b fetch %0b estimator %0b merge %0b denoise %0b writer %0b",
+        "gates open after %0d idle cycles: ingress %0b pyramid %0b fetch %0b estimator %0b merge %0b denoise %0b writer %0b",
         quiet_q,
         ingress_gate_en_i,
+        pyramid_gate_en_i,
         fetch_gate_en_i,
         estimator_gate_en_i,
         merge_gate_en_i,

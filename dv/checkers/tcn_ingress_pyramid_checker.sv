@@ -17,6 +17,8 @@ module tcn_ingress_pyramid_checker
     input tcn_wdat_t                  py_dat_o,
     input logic                       py_frame_written_o,
     input logic                       py_idle_o,
+    input logic                       gate_enable,
+    input logic                       gate_open,
     input logic                       in_frame_q,
     input logic                       take,
     input logic                       frame_start,
@@ -144,6 +146,26 @@ module tcn_ingress_pyramid_checker
                    py_idle_o |-> !py_req_valid_o && !py_dat_valid_o && !py_frame_written_o &&
                    (beats_owed_q == '0));
 
+  // clock gate open for every transfer, and closed with nothing offered or in flight
+  gate_open_for_pixels :
+  assert property (@(posedge clk_i) disable iff (in_reset) px_valid_i && px_ready_o |-> gate_open);
+
+  gate_open_for_requests :
+  assert property (@(posedge clk_i) disable iff (in_reset) req_handshake |-> gate_open);
+
+  gate_open_for_data :
+  assert property (@(posedge clk_i) disable iff (in_reset) dat_handshake |-> gate_open);
+
+  gate_open_for_flush :
+  assert property (@(posedge clk_i) disable iff (in_reset) flush_i |-> gate_open);
+
+  gate_open_for_written :
+  assert property (@(posedge clk_i) disable iff (in_reset) py_frame_written_o |-> gate_open);
+
+  gate_closed_when_idle :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+                   !px_valid_i && !flush_i && py_idle_o |-> !gate_enable);
+
 endmodule
 
 // verilator lint_off DECLFILENAME
@@ -227,6 +249,8 @@ bind tcn_ingress_pyramid tcn_ingress_pyramid_checker u_checker (
     .py_dat_o          (py_dat_o),
     .py_frame_written_o(py_frame_written_o),
     .py_idle_o         (py_idle_o),
+    .gate_enable       (gate_enable),
+    .gate_open         (u_gate.en_latched),
     .in_frame_q        (in_frame_q),
     .take              (take),
     .frame_start       (frame_start),

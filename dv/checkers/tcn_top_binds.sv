@@ -115,6 +115,7 @@ bind tcn_hdr_top tcn_idle_gate_checker u_idle_gate_checker (
     .r_stray_i(tb_top.axi_r_stray),
     .b_stray_i(tb_top.axi_b_stray),
     .ingress_gate_en_i(u_ingress.u_datapath_gate.en_i),
+    .pyramid_gate_en_i(u_ingress.u_pyramid.u_gate.en_i),
     .fetch_gate_en_i(u_tile_fetch.u_gate.en_i),
     .estimator_gate_en_i(u_motion_est.u_gate.en_i),
     .merge_gate_en_i(u_merge.u_gate.en_i),

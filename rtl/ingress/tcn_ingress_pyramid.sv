@@ -66,6 +66,11 @@ module tcn_ingress_pyramid
     ArbData
   } arbiter_state_e;
 
+  // clock gate
+  logic                                                          gate_enable;
+  logic                                                          clk_gated;
+  logic                                                          idle;
+
   // frame intake
   logic                                                          in_frame_q;
   logic           [     SlotW-1:0]                               alloc_slot_q;
@@ -162,6 +167,17 @@ module tcn_ingress_pyramid
   logic                                                          written_q;
   logic           [     TAG_W-1:0]                               written_tag_q;
 
+  // an offered beat opens the gate in its own cycle, so the first beat after a gap is taken
+  // without a wait
+  assign gate_enable = flush_i || px_valid_i || !idle;
+
+  tcn_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_enable),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
   // intake control
   assign px_ready_o = !flush_i && writers_have_space && (in_frame_q || !slot_busy_q[alloc_slot_q]);
   assign accept = px_valid_i && px_ready_o;
@@ -174,7 +190,7 @@ module tcn_ingress_pyramid
   assign last_row_now = px_first_i ? frame_i.height - 1'b1 : last_row_q;
   assign slot_now = px_first_i ? alloc_slot_q : frame_slot_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       in_frame_q   <= 1'b0;
       alloc_slot_q <= '0;
@@ -212,7 +228,7 @@ module tcn_ingress_pyramid
   end
 
   // a slot holds a frame context until every burst of the frame is out
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
     end else if (flush_i) begin
@@ -241,14 +257,14 @@ module tcn_ingress_pyramid
     incoming.stride[2] = frame_i.layout.g3_stride;
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (frame_start) begin
       context_q[alloc_slot_q] <= incoming;
     end
   end
 
   // quad sum pipeline valids
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
@@ -271,7 +287,7 @@ module tcn_ingress_pyramid
   end
 
   // input beat
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (take) begin
       px_s1                <= px_i;
       position_s1.col      <= col_now;
@@ -294,7 +310,7 @@ module tcn_ingress_pyramid
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (valid_s2 && !odd_s2) begin
       line_word_q[write_lane] <= pair_s2;
     end
@@ -304,7 +320,7 @@ module tcn_ingress_pyramid
       .DEPTH(LineDepth),
       .WIDTH(LinePack * PairW)
   ) u_line_ram (
-      .clk_i  (clk_i),
+      .clk_i  (clk_gated),
       .we_i   (line_write),
       .wlane_i(1'b1),
       .waddr_i(line_waddr),
@@ -314,7 +330,7 @@ module tcn_ingress_pyramid
       .rdata_o(line_rdata)
   );
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (valid_s1) begin
       pair_s2 <= PairW'(px_s1[0]) + PairW'(px_s1[1]) -
           (PairW'(context_q[position_s1.slot].pedestal) << 1);
@@ -327,14 +343,14 @@ module tcn_ingress_pyramid
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (valid_s1 && position_s1.row[0] && (position_s1.col[LaneW-1:0] == '0)) begin
       stored_s2 <= line_rdata;
     end
   end
 
   // quad sum
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (valid_s2 && odd_s2) begin
       sum4_s3     <= Sum4W'($signed(stored_s2[position_s2.col[LaneW-1:0]])) + Sum4W'(pair_s2);
       gain_s3     <= context_q[position_s2.slot].gain;
@@ -343,7 +359,7 @@ module tcn_ingress_pyramid
   end
 
   // gain multiply
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (valid_s3) begin
       product_s4  <= sum4_s3 * $signed({1'b0, gain_s3});
       position_s4 <= position_s3;
@@ -354,7 +370,7 @@ module tcn_ingress_pyramid
   assign shifted_s4 = G1ShiftedW'((product_s4 + G1Round) >>> G1Shift);
   assign ceiling_s4 = context_q[position_s4.slot].ceiling;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (valid_s4) begin
       if (shifted_s4 < 0) begin
         g1_s5 <= '0;
@@ -380,7 +396,7 @@ module tcn_ingress_pyramid
       .MAX_OUT_WIDTH(G2MaxWidth),
       .SLOT_W       (SlotW)
   ) u_level_g2 (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
       .in_valid_i    (level_valid[0]),
@@ -404,7 +420,7 @@ module tcn_ingress_pyramid
       .MAX_OUT_WIDTH(G3MaxWidth),
       .SLOT_W       (SlotW)
   ) u_level_g3 (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
       .in_valid_i    (level_valid[1]),
@@ -441,7 +457,7 @@ module tcn_ingress_pyramid
         .REQ_DEPTH (8),
         .SLOTS     (Slots)
     ) u_writer (
-        .clk_i           (clk_i),
+        .clk_i           (clk_gated),
         .rst_ni          (rst_ni),
         .flush_i         (flush_i),
         .in_valid_i      (level_valid[l]),
@@ -499,7 +515,7 @@ module tcn_ingress_pyramid
 
   assign burst_end = py_dat_valid_o && py_dat_ready_i && py_dat_o.last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ArbIdle;
       grant_q <= LevelW'(Levels - 1);
@@ -529,7 +545,7 @@ module tcn_ingress_pyramid
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if ((state_q == ArbIdle) && pick_valid) begin
       req_q            <= writer_req[pick];
       req_slot_q       <= writer_req_slot[pick];
@@ -550,7 +566,7 @@ module tcn_ingress_pyramid
 
   assign frame_done = burst_end && req_frame_last_q && (level_done_next == AllLevels);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       level_done_q <= '0;
       written_q    <= 1'b0;
@@ -565,7 +581,7 @@ module tcn_ingress_pyramid
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (frame_done) begin
       written_tag_q <= context_q[req_slot_q].tag;
     end
@@ -574,7 +590,8 @@ module tcn_ingress_pyramid
   assign py_frame_written_o = written_q;
   assign py_frame_written_tag_o = written_tag_q;
 
-  assign py_idle_o = !(valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5) &&
-      !(|filter_busy) && !(|writer_busy) && (state_q == ArbIdle) && !written_q;
+  assign idle = !(valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5) && !(|filter_busy) &&
+      !(|writer_busy) && (state_q == ArbIdle) && !written_q;
+  assign py_idle_o = idle;
 
 endmodule
