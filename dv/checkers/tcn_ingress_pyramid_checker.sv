@@ -19,6 +19,10 @@ module tcn_ingress_pyramid_checker
     input logic                       py_idle_o,
     input logic                       gate_enable,
     input logic                       gate_open,
+    input logic      [4:0]            stage_valid,
+    input logic      [1:0]            level_busy,
+    input logic      [2:0]            writer_busy,
+    input logic                       burst_busy,
     input logic                       in_frame_q,
     input logic                       take,
     input logic                       frame_start,
@@ -162,6 +166,12 @@ module tcn_ingress_pyramid_checker
   gate_open_for_written :
   assert property (@(posedge clk_i) disable iff (in_reset) py_frame_written_o |-> gate_open);
 
+  // work is taken from the stages, levels and writers rather than from the builder's idle
+  gate_open_with_work :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+                   (stage_valid != '0) || (level_busy != '0) || (writer_busy != '0) || burst_busy
+                   |-> gate_open);
+
   gate_closed_when_idle :
   assert property (@(posedge clk_i) disable iff (in_reset)
                    !px_valid_i && !flush_i && py_idle_o |-> !gate_enable);
@@ -251,6 +261,10 @@ bind tcn_ingress_pyramid tcn_ingress_pyramid_checker u_checker (
     .py_idle_o         (py_idle_o),
     .gate_enable       (gate_enable),
     .gate_open         (u_gate.en_latched),
+    .stage_valid       ({valid_s1, valid_s2, valid_s3, valid_s4, valid_s5}),
+    .level_busy        ({u_level_g3.busy_o, u_level_g2.busy_o}),
+    .writer_busy       (writer_busy),
+    .burst_busy        (state_q != ArbIdle),
     .in_frame_q        (in_frame_q),
     .take              (take),
     .frame_start       (frame_start),
