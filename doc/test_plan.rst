@@ -241,6 +241,12 @@ every byte written with the model's memory image.
        64-pixel frames, with a 1,500-cycle write latency that uses up the
        write IDs. It aims at the pyramid stall with both frame contexts
        busy but does not reach it (see the known issues).
+   * - ``pyramid_gate_wake``
+     - An aligned video job and a pyramid burst streamed with 150- to
+       400-cycle line gaps, long frame gaps and short beat gaps, so that
+       the pyramid builder drains and its clock gate closes inside frames
+       and between them. Every following beat must wake the builder, and
+       the pyramid and output must match the model.
 
    * - ``error_read_slverr``
      - SLVERR on a read with sixteen reads outstanding, pushes refused during
@@ -290,10 +296,12 @@ payload stability, one response per burst, no ID reused while outstanding,
 W beats equal to ``AWLEN + 1``, no 4 KB crossing, no response for an ID that
 is not outstanding, AXI-Stream and APB handshakes, FIFO and queue bounds,
 weights within 0 to 256, shadow registers changing only at a stage
-start, no clock-gated register bank of the job controller or the curve
-changing while its gate is closed, no curve bank written while a queued job
-uses it, a curve pipeline that stays empty in jobs without the curve, and a
-denoiser that finds exactly one threshold for each pair it emits.
+start, no clock-gated register bank of the job controller or the curve,
+and no register of the pyramid builder, changing while its gate is closed,
+the builder's gate open for every transfer and closed when it has nothing,
+no curve bank written while a queued job uses it, a curve pipeline that
+stays empty in jobs without the curve, and a denoiser that finds exactly
+one threshold for each pair it emits.
 
 Two more checkers at the top run in every case. The order checker keeps the
 descriptors pushed at the APB port and requires the job started by the merge
@@ -302,9 +310,9 @@ next row burst of the next tile in raster order, or of the next shifted
 rectangle with ``DENOISE`` set, with strobes covering exactly the row's
 bytes. Each statistics record must follow its rectangle, and every rectangle
 and record must be written by the job's completion. The idle gate checker
-requires the gate enables of ingress, the fetcher, the estimator, the merge,
-the denoiser and the writer to be low once the block has been idle for 64
-cycles, which means no job pushed and not completed, no AXI burst or W beat
+requires the gate enables of the ingress datapath, the pyramid builder, the
+fetcher, the estimator, the merge, the denoiser and the writer to be low
+once the block has been idle for 64 cycles, which means no job pushed and not completed, no AXI burst or W beat
 outstanding, no halt and no APB access. The job controller's APB decoder
 and queue control and the ingress frame-start watcher run on the ungated
 clock. The gates of the job controller's staging, queue entries, shadow
