@@ -16,14 +16,14 @@ RANGE = re.compile(r"^\[(-?\d+):(-?\d+)\]$")
 UNPACKED = re.compile(r"^(.*?)((?:\[\d+\])+)$")
 
 # Registers of the synthesis wrappers of the RAMs have no twin in the simulation model, and
-# take the signal that matches them. hold_q and read_q follow rdata_o and the read enable one
-# cycle late, which leaves their toggle counts unchanged. The one-port read_q takes req_i,
-# which also counts writes, and the row registers take the top address bits, which also move
-# without a read. Both are upper bounds.
+# take the signal that matches them. hold_q and read_q, inside g_hold in the 1R1W wrapper,
+# follow rdata_o and the read enable one cycle late, which leaves their toggle counts
+# unchanged. The one-port read_q takes req_i, which also counts writes, and the row registers
+# take the top address bits, which also move without a read. Both are upper bounds.
 WRAPPER_RULES = [
     (re.compile(r"\.g_flops\."), "."),
-    (re.compile(r"\.g_macros\.hold_q(\[\d+\])$"), r".rdata_o\1"),
-    (re.compile(r"\.g_macros\.read_q$"), ".re_i"),
+    (re.compile(r"\.g_macros\.(?:g_hold\.)?hold_q(\[\d+\])$"), r".rdata_o\1"),
+    (re.compile(r"\.g_macros\.(?:g_hold\.)?read_q$"), ".re_i"),
     (re.compile(r"\.g_macros\.read_q$"), ".req_i"),
 ]
 # slang lowers an unpacked array kept as registers to one word of a one-word memory, element
