@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Each row gives
+19. Case 20 was found by the idle-gap power measurement. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -164,3 +164,14 @@ the failing case, its severity, the change made, and the test that covers it.
      - low
      - None needed. The fetcher delivers five aligned words per row.
      - ``unit/tile_fetch``
+   * - 20
+     - The pyramid builder on the free-running clock. Between two
+       128 x 64 video jobs the clocking of its flops drew 2.06 mW of the
+       2.20 mW idle gap, which was 16.3% of the active dynamic power
+       against a limit of 10%.
+     - medium
+     - The builder runs behind its own clock gate, open for a flush, an
+       offered beat or any work in its pipeline, levels, writers or burst
+       arbiter.
+     - ``make power``, ``power_video`` and ``idle_gap_video`` (idle gate
+       checker), ``pyramid``, ``align_video``, ``stall_pyramid_narrow``

@@ -34,15 +34,6 @@ Targets missed or not measured
        is not checked. Two earlier runs failed, by 252 ps in ingress and
        the merge and then by 4,224 ps in the denoiser, and those paths
        were rebuilt.
-   * - Idle gap at most 10% of active dynamic power
-     - Missed after two measurements with ``make power``. The first, before
-       the job controller's bank gates and the macro row gates, gave 75%.
-       The second gives 16.3%: 2.20 mW in the gaps against 13.49 mW
-       active. Of the gap's power, 2.06 mW is the clocking of the ingress
-       pyramid builder's flops, which run on the free clock although the
-       ingress datapath gate already waits for the builder's idle. Moving
-       the builder behind that gate is the expected fix and has not been
-       made or measured. The RAM macros draw nothing in the gaps.
    * - AXI bytes at most 1.12 of ideal
      - Met by every case of the suite, but missed by a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so
@@ -139,6 +130,19 @@ Weaknesses
      - A 1R1W read of the word written in the same cycle returns the old
        word from flops. The macros' behaviour in that case is not modelled,
        and the wrapper unit test issues no such read.
+   * - Gated clock activity in ``make power``
+     - OpenSTA gives the output of a clock-gate cell a propagated activity,
+       not that of the clock, and far below the simulation's while the gate
+       is open. In the job windows of ``power_video`` the pyramid builder's
+       gated clock gets 4.5e7 transitions per second against 3.7e8 from
+       the simulation. The active dynamic power (10.18 mW) and the energy
+       per frame are therefore lower bounds for every gated unit, and the
+       idle gap ratio (2.22%) is an upper bound. The drop of the active
+       figure from 13.49 mW in the run before the builder's gate is partly
+       this effect, because the builder's clock was counted in full on the
+       free clock. The gap is understated only in the few cycles after each
+       job in which gates close. The gate outputs could be annotated from
+       the simulated enables instead.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in

@@ -401,6 +401,27 @@ the job start, on any valid at the unit's ports and while the unit is busy,
 and stays open for 16 cycles after the last activity so that registered
 pulses clear.
 
+The pyramid builder (``tcn_ingress_pyramid`` with its two filter levels and
+three burst writers) has a gate of its own inside ingress, fed from the free
+clock. It is open in any cycle with a flush, with a beat offered to the
+builder, or with work in the builder: a valid in the quad-sum pipeline or a
+filter level, an entry in a writer's data or request buffer, a burst being
+handed over, or the frame-written pulse. A beat offered after a long gap
+therefore opens the gate in its own cycle and is taken on the next edge, as
+it would be on the free clock. Every register of the builder changes only
+with a taken beat, a stage valid, a buffer entry or a burst, so the gate can
+also close between beats inside a frame. The slot contexts, the line word
+and the writers' partial beats hold until the next beat.
+
+The gate needs no hold time. The read flags of the builder's RAM wrappers
+clear in the cycle after a read, and the builder always has work in that
+cycle. The writers' space flags follow their buffer counts by one cycle,
+and cannot change once both counts are zero.
+
+In ingress only the stream parser, the fork between the packer and the
+pyramid, the pyramid frame list and the job completion flags run on the
+free clock.
+
 In the job controller only the APB decoder, the interrupt logic, the queue
 control and the halt sequence run on the free clock. The other register
 banks have gates of their own, opened only in the cycles that write them:
@@ -429,7 +450,8 @@ removes clock power. The queue entries stay registers rather than a memory,
 so the curve-bank lock reads the bank and curve bits of every entry in the
 same cycle, and a staging write right after a push cannot reach the entry
 it filled. ``tcn_gated_bank_checker`` asserts that no bank changes in a cycle
-after its gate enable was low.
+after its gate enable was low. It watches the pyramid builder's control
+state, pipeline registers and writer flags in the same way.
 
 Storage
 -------

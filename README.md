@@ -51,9 +51,9 @@ The RTL is hand-written SystemVerilog for one clock near 384 MHz on ASAP7.
   IDs.
 - Error capture for SLVERR and DECERR, abort, and a halt that drains every
   outstanding burst before the interrupt.
-- A clock gate on every unit, and on each register bank of the job
-  controller and each curve bank, opened only while it has work or is
-  written.
+- A clock gate on every unit and on the pyramid builder, and on each
+  register bank of the job controller and each curve bank, opened only
+  while it has work or is written.
 
 What is missing or short of its target is listed in
 [known issues](doc/known_issues.rst).
@@ -113,10 +113,10 @@ bit-exact against the reference model.
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | 321 ps | `make synth` |
-| Idle gap over active dynamic power | <= 10% | 16.3% (missed, see known issues) | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 13.5 mW (2.2 mW in the gap) | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 1.94 uJ (0.60 uJ dynamic) | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 1.96 mJ (0.61 mJ dynamic) | `make power` |
+| Idle gap over active dynamic power | <= 10% | 2.22% | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 10.18 mW (0.23 mW in the gap), a lower bound, see known issues | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 1.79 uJ (0.46 uJ dynamic) | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 1.81 mJ (0.46 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
 clocks. The known issues list what is short of its target.
@@ -180,3 +180,36 @@ share. Every macro row has its own clock gate, because the liberty files
 charge each clock edge whatever the enables. Energy per merged frame is the
 active power, dynamic and leakage, times the mean job window, and the
 3840x2160 figure scales it by the pixel count.
+
+The last run of `make power` gave these figures over 68,824 job cycles and
+120,000 gap cycles:
+
+| Figure | Job windows | Idle gaps |
+|---|---|---|
+| Dynamic power | 10.18 mW | 0.23 mW |
+| Sequential | 1.72 mW | 0.21 mW |
+| Combinational | 6.73 mW | 0.00 mW |
+| Clock | 0.16 mW | 0.02 mW |
+| RAM macros | 1.58 mW | 0.00 mW |
+| Leakage | 29.86 mW | 29.93 mW |
+
+In the gaps every unit gate and the pyramid builder's gate are closed, and
+the power left is that of the logic on the free clock:
+
+| Block | Gap dynamic power |
+|---|---|
+| `u_job_ctrl.u_queue` (queue control) | 0.098 mW |
+| `u_ingress.u_stream` (stream parser) | 0.053 mW |
+| `u_job_ctrl.u_regs` (APB decoder, interrupt) | 0.053 mW |
+| `u_ingress` (fork, job completion, frame list) | 0.012 mW |
+| other units (gate hold counters) and glue logic | 0.011 mW |
+| `u_ingress.u_pyramid` | 0.000 mW |
+
+OpenSTA gives the output of a clock-gate cell a propagated activity, not
+that of the clock, and it is far lower than the simulation shows while the
+gate is open. In the job windows the pyramid builder's gated clock gets
+4.5e7 transitions per second, where the simulation, with the gate open in
+48% of the cycles, gives 3.7e8. The clock power of every gated unit in the
+job windows is understated in this way, so the active power and the energy
+figures are lower bounds and the gap ratio is an upper bound. A closed gate
+gets no activity, as it should.
