@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Cases 20 and 21 concern the RAM wrappers themselves. Each row gives
+19. Cases 20 to 22 concern the RAM wrappers themselves, and case 23 was
+found by the idle-gap power measurement. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -214,3 +215,14 @@ the failing case, its severity, the change made, and the test that covers it.
        outside the cycle after a read, so a user that relies on the hold
        fails its tests.
      - every unit test and top-level case, ``unit/lib``, ``unit/lib_sim``
+   * - 23
+     - The pyramid builder on the free-running clock. Between two
+       128 x 64 video jobs the clocking of its flops drew 2.06 mW of the
+       2.20 mW idle gap, which was 16.3% of the active dynamic power
+       against a limit of 10%.
+     - medium
+     - The builder runs behind its own clock gate, open for a flush, an
+       offered beat or any work in its pipeline, levels, writers or burst
+       arbiter.
+     - ``make power``, ``power_video`` and ``idle_gap_video`` (idle gate
+       checker), ``pyramid``, ``align_video``, ``stall_pyramid_narrow``
