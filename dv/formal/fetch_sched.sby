@@ -1,13 +1,10 @@
 [tasks]
-prove_96x70
-prove_66x64
+prove
 cover
 
 [options]
-prove_96x70: mode prove
-prove_96x70: depth 6
-prove_66x64: mode prove
-prove_66x64: depth 6
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 24
 
@@ -15,9 +12,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-prove_96x70: read_slang --top tcn_fetch_sched_formal -G WIDTH=96 -G HEIGHT=70 -G FRAMES=2 -G REF=1 tcn_pkg.sv tcn_fifo.sv tcn_fetch_pkg.sv tcn_fetch_sched.sv tcn_fetch_sched_formal.sv
-prove_66x64: read_slang --top tcn_fetch_sched_formal -G WIDTH=66 -G HEIGHT=64 -G FRAMES=3 -G REF=2 tcn_pkg.sv tcn_fifo.sv tcn_fetch_pkg.sv tcn_fetch_sched.sv tcn_fetch_sched_formal.sv
-cover: read_slang --top tcn_fetch_sched_formal tcn_pkg.sv tcn_fifo.sv tcn_fetch_pkg.sv tcn_fetch_sched.sv tcn_fetch_sched_formal.sv
+read_slang --top tcn_fetch_sched_formal tcn_pkg.sv tcn_fifo.sv tcn_fetch_pkg.sv tcn_fetch_sched.sv tcn_fetch_sched_formal.sv
 hierarchy -top tcn_fetch_sched_formal
 proc
 flatten

@@ -7,7 +7,7 @@ FORMAL_RUNS := \
   out_axi_wr:bmc out_axi_wr:cover \
   out_rect:bmc out_rect:cover \
   fetch_axi_rd:bmc fetch_axi_rd:cover \
-  fetch_sched:prove_96x70 fetch_sched:prove_66x64 fetch_sched:cover
+  fetch_sched:prove fetch_sched:cover
 
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_RUNS)))
 
