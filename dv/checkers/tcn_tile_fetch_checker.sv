@@ -36,7 +36,9 @@ module tcn_tile_fetch_checker
     input logic          [   AXI_IDS-1:0] id_allocated_i,
     input logic          [   AXI_IDS-1:0] id_open_i,
     input logic          [  TILE_COL_W:0] tile_cols_i,
-    input logic          [  TILE_ROW_W:0] tile_rows_i
+    input logic          [  TILE_ROW_W:0] tile_rows_i,
+    input logic          [   WIDTH_W-1:0] width_i,
+    input logic          [  HEIGHT_W-1:0] height_i
 );
 
   localparam int unsigned EstCountW = 10;
@@ -100,9 +102,18 @@ module tcn_tile_fetch_checker
   logic                    final_column;
   logic                    final_row;
 
-  assign tile_handshake = tf_mg_tile_valid_o && mg_tf_tile_ready_i;
-  assign final_column   = ((TILE_COL_W + 1)'(tf_mg_tile_o.col) == tile_cols_i - 1'b1);
-  assign final_row      = ((TILE_ROW_W + 1)'(tf_mg_tile_o.row) == tile_rows_i - 1'b1);
+  logic [            15:0] width_left;
+  logic [            15:0] height_left;
+  logic [  TILE_DIM_W-1:0] expected_width;
+  logic [  TILE_DIM_W-1:0] expected_height;
+
+  assign tile_handshake  = tf_mg_tile_valid_o && mg_tf_tile_ready_i;
+  assign width_left      = 16'(width_i) - {tf_mg_tile_o.col, 5'b0};
+  assign height_left     = 16'(height_i) - {tf_mg_tile_o.row, 5'b0};
+  assign expected_width  = TILE_DIM_W'((width_left < 16'(TILE)) ? width_left : 16'(TILE));
+  assign expected_height = TILE_DIM_W'((height_left < 16'(TILE)) ? height_left : 16'(TILE));
+  assign final_column    = ((TILE_COL_W + 1)'(tf_mg_tile_o.col) == tile_cols_i - 1'b1);
+  assign final_row       = ((TILE_ROW_W + 1)'(tf_mg_tile_o.row) == tile_rows_i - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,6 +228,23 @@ module tcn_tile_fetch_checker
       (TILE_ROW_W + 1)'(tf_mg_tile_o.row) < tile_rows_i)
   else $error("tile %0d,%0d outside the frame", tf_mg_tile_o.col, tf_mg_tile_o.row);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_mg_tile_valid_o |-> tf_mg_tile_o.width == expected_width && tf_mg_tile_o.height == expected_height)
+  else
+    $error(
+        "tile size wrong: %0d,%0d is %0dx%0d",
+        tf_mg_tile_o.col,
+        tf_mg_tile_o.row,
+        tf_mg_tile_o.width,
+        tf_mg_tile_o.height
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tf_mg_tile_valid_o |-> 32'(tf_mg_tile_o.index) ==
+      32'(tf_mg_tile_o.row) * 32'(tile_cols_i) + 32'(tf_mg_tile_o.col))
+  else
+    $error("tile index not row * columns + column at %0d,%0d", tf_mg_tile_o.col, tf_mg_tile_o.row);
+
   // estimator channel
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
     tf_me_rd_dat_valid_o && !me_tf_rd_dat_ready_i |=> tf_me_rd_dat_valid_o && $stable(
@@ -282,5 +310,7 @@ bind tcn_tile_fetch tcn_tile_fetch_checker u_checker (
     .id_allocated_i      (u_axi_rd.allocated_q),
     .id_open_i           (u_axi_rd.open_q),
     .tile_cols_i         (u_sched.tile_cols_q),
-    .tile_rows_i         (u_sched.tile_rows_q)
+    .tile_rows_i         (u_sched.tile_rows_q),
+    .width_i             (u_sched.width_q),
+    .height_i            (u_sched.height_q)
 );
