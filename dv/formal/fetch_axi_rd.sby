@@ -1,21 +1,22 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+prove: mode prove
+prove: depth 2
 cover: mode cover
-cover: depth 20
+cover: depth 24
+cover: vcd_sim on
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang --top tcn_fetch_axi_rd_formal tcn_pkg.sv tcn_fifo.sv tcn_sram_1r1w.sv tcn_fetch_pkg.sv tcn_fetch_axi_rd.sv tcn_fetch_axi_rd_formal.sv
 prep -top tcn_fetch_axi_rd_formal
 flatten
+cover: chformal -assert -remove
 memory_map
 opt
 splitcells

@@ -24,8 +24,10 @@ module tcn_fetch_axi_rd_formal
     input logic [            1:0] rresp_i
 );
 
-  localparam int unsigned OrderDepth = 16;
-  localparam int unsigned OrderW = $clog2(OrderDepth);
+  localparam int unsigned WinDepth = AXI_IDS;
+  localparam int unsigned WinW = $clog2(WinDepth);
+  localparam int unsigned EstDepth = 2 * AXI_IDS;
+  localparam int unsigned EstW = $clog2(EstDepth);
   localparam int unsigned CountW = BURST_LEN_W + 1;
 
   // reset in the first cycle only
@@ -79,9 +81,10 @@ module tcn_fetch_axi_rd_formal
   end
 
   // slave bookkeeping
-  logic [AXI_IDS-1:0]             open_q;
-  logic [AXI_IDS-1:0][CountW-1:0] left_q;
-  logic                           rlast;
+  logic [AXI_IDS-1:0]                  open_q;
+  logic [AXI_IDS-1:0][     CountW-1:0] left_q;
+  logic [AXI_IDS-1:0][BURST_LEN_W-1:0] burst_len_q;
+  logic                                rlast;
 
   assign rlast = rstray_i || (left_q[rid_i] == CountW'(1));
 
@@ -166,19 +169,19 @@ module tcn_fetch_axi_rd_formal
   assign est_grant = est_valid_q && est_req_ready;
 
   // requests in grant order, one list per client
-  logic [BURST_LEN_W-1:0] win_len_q      [OrderDepth];
-  logic [   ROW_ID_W-1:0] win_row_q      [OrderDepth];
-  logic [     RING_W-1:0] win_ring_q     [OrderDepth];
-  logic [     OrderW-1:0] win_head_q;
-  logic [     OrderW-1:0] win_tail_q;
-  logic [       OrderW:0] win_count_q;
+  logic [BURST_LEN_W-1:0] win_len_q      [WinDepth];
+  logic [   ROW_ID_W-1:0] win_row_q      [WinDepth];
+  logic [     RING_W-1:0] win_ring_q     [WinDepth];
+  logic [       WinW-1:0] win_head_q;
+  logic [       WinW-1:0] win_tail_q;
+  logic [         WinW:0] win_count_q;
   logic [BURST_LEN_W-1:0] win_beat_q;
   logic                   win_pop;
 
-  logic [BURST_LEN_W-1:0] est_len_q      [OrderDepth];
-  logic [     OrderW-1:0] est_head_q;
-  logic [     OrderW-1:0] est_tail_q;
-  logic [       OrderW:0] est_count_q;
+  logic [BURST_LEN_W-1:0] est_len_q      [EstDepth];
+  logic [       EstW-1:0] est_head_q;
+  logic [       EstW-1:0] est_tail_q;
+  logic [         EstW:0] est_count_q;
   logic [BURST_LEN_W-1:0] est_beat_q;
   logic                   est_fire;
   logic                   est_pop;
@@ -238,7 +241,7 @@ module tcn_fetch_axi_rd_formal
       if (win_pop) begin
         win_head_q <= win_head_q + 1'b1;
       end
-      win_count_q <= win_count_q + (OrderW + 1)'(win_grant) - (OrderW + 1)'(win_pop);
+      win_count_q <= win_count_q + (WinW + 1)'(win_grant) - (WinW + 1)'(win_pop);
 
       if (est_fire) begin
         est_beat_q <= est_pop ? '0 : est_beat_q + 1'b1;
@@ -246,13 +249,14 @@ module tcn_fetch_axi_rd_formal
       if (est_pop) begin
         est_head_q <= est_head_q + 1'b1;
       end
-      est_count_q <= est_count_q + (OrderW + 1)'(est_grant) - (OrderW + 1)'(est_pop);
+      est_count_q <= est_count_q + (EstW + 1)'(est_grant) - (EstW + 1)'(est_pop);
 
       // slave bookkeeping
       for (int id = 0; id < AXI_IDS; id++) begin
         if (ar_fire && arid == AXI_ID_W'(id)) begin
-          open_q[id] <= 1'b1;
-          left_q[id] <= CountW'(arlen) + 1'b1;
+          open_q[id]      <= 1'b1;
+          left_q[id]      <= CountW'(arlen) + 1'b1;
+          burst_len_q[id] <= BURST_LEN_W'(arlen);
         end else if (r_known && rid_i == AXI_ID_W'(id)) begin
           left_q[id] <= left_q[id] - 1'b1;
           if (rlast) begin
@@ -334,8 +338,7 @@ module tcn_fetch_axi_rd_formal
         assert (est_dat.last == (est_beat_q == est_len_q[est_head_q]));
       end
 
-      assert (win_count_q <= (OrderW + 1)'(OrderDepth));
-      assert (est_count_q <= (OrderW + 1)'(OrderDepth));
+      assert (win_count_q <= (WinW + 1)'(WinDepth));
     end
   end
 
@@ -356,14 +359,224 @@ module tcn_fetch_axi_rd_formal
     end
   end
 
+  // lemmas on the master state, so that the proof closes by induction
+  localparam int unsigned EstDataDepth = 4;
+
+  // queue and slot of each allocated id, recorded at the grant
+  logic [AXI_IDS-1:0]           owner_est_q;
+  logic [AXI_IDS-1:0][WinW-1:0] owner_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (win_grant) begin
+      owner_est_q[u_dut.free_id]  <= 1'b0;
+      owner_slot_q[u_dut.free_id] <= u_dut.u_win_order.wr_ptr_q;
+    end
+    if (est_grant) begin
+      owner_est_q[u_dut.free_id]  <= 1'b1;
+      owner_slot_q[u_dut.free_id] <= u_dut.u_est_order.wr_ptr_q;
+    end
+  end
+
+  logic               win_flight;
+  logic [AXI_IDS-1:0] win_slot_valid;
+  logic [AXI_IDS-1:0] est_slot_valid;
+  logic [AXI_IDS-1:0] awaiting_ar;
+  logic [ AXI_ID_W:0] allocated_count;
+  logic               est_chain_ok;
+  logic [ CountW-1:0] est_index;
+  logic [     EstW:0] est_done;
+
+  assign win_flight = u_dut.win_read_q && u_dut.win_read_last_q;
+
+  always_comb begin
+    allocated_count = '0;
+    for (int slot = 0; slot < AXI_IDS; slot++) begin
+      win_slot_valid[slot] = (WinW + 1)'(WinW'(WinW'(slot) - u_dut.u_win_order.rd_ptr_q))
+          < u_dut.u_win_order.count_q;
+      est_slot_valid[slot] = (WinW + 1)'(WinW'(WinW'(slot) - u_dut.u_est_order.rd_ptr_q))
+          < u_dut.u_est_order.count_q;
+      awaiting_ar[slot] = u_dut.ar_valid_q && u_dut.ar_id_q == AXI_ID_W'(slot);
+      allocated_count = allocated_count + (AXI_ID_W + 1)'(u_dut.allocated_q[slot]);
+    end
+  end
+
+  // estimator beats past the order queue, oldest first, against the request list
+  always_comb begin
+    logic present;
+    logic last;
+    est_chain_ok = 1'b1;
+    est_index    = CountW'(est_beat_q);
+    est_done     = '0;
+    for (int beat = 0; beat <= EstDataDepth; beat++) begin
+      if (beat < EstDataDepth) begin
+        present = 32'(beat) < 32'(u_dut.u_est_data.count_q);
+        last    = u_dut.u_est_data.mem_q[2'(32'(u_dut.u_est_data.rd_ptr_q) + beat)].last;
+      end else begin
+        present = u_dut.est_read_q;
+        last    = u_dut.est_read_last_q;
+      end
+      if (present) begin
+        if (est_done >= est_count_q) begin
+          est_chain_ok = 1'b0;
+        end
+        if (last != (est_index == CountW'(est_len_q[EstW'(est_head_q+est_done)]))) begin
+          est_chain_ok = 1'b0;
+        end
+        if (last) begin
+          est_done  = est_done + 1'b1;
+          est_index = '0;
+        end else begin
+          est_index = est_index + 1'b1;
+        end
+      end
+    end
+  end
+
+  // estimator list entry that an order queue slot holds, counted back from the tails
+  function automatic logic [EstW-1:0] est_entry_at(logic [WinW-1:0] slot);
+    logic [WinW:0] back;
+    back = (WinW + 1)'(WinW'(u_dut.u_est_order.wr_ptr_q - slot));
+    if (back == '0) begin
+      back = (WinW + 1)'(AXI_IDS);
+    end
+    return EstW'(est_tail_q - EstW'(back));
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // order queues hold every allocated id once
+      assert (u_dut.u_win_order.count_q <= (WinW + 1)'(AXI_IDS));
+      assert (u_dut.u_est_order.count_q <= (WinW + 1)'(AXI_IDS));
+      assert (u_dut.u_win_order.wr_ptr_q == WinW'(u_dut.u_win_order.rd_ptr_q + u_dut.u_win_order.count_q));
+      assert (u_dut.u_est_order.wr_ptr_q == WinW'(u_dut.u_est_order.rd_ptr_q + u_dut.u_est_order.count_q));
+      assert (32'(u_dut.u_win_order.count_q) + 32'(u_dut.u_est_order.count_q) == 32'(allocated_count));
+      if (win_flight) begin
+        assert (32'(u_dut.u_win_order.count_q) + 32'(u_dut.u_est_order.count_q) < AXI_IDS);
+      end
+      for (int id = 0; id < AXI_IDS; id++) begin
+        if (u_dut.allocated_q[id]) begin
+          if (owner_est_q[id]) begin
+            assert (est_slot_valid[owner_slot_q[id]]);
+            assert (u_dut.u_est_order.mem_q[owner_slot_q[id]].id == AXI_ID_W'(id));
+          end else begin
+            assert (win_slot_valid[owner_slot_q[id]]);
+            assert (u_dut.u_win_order.mem_q[owner_slot_q[id]].id == AXI_ID_W'(id));
+          end
+        end
+      end
+      for (int slot = 0; slot < AXI_IDS; slot++) begin
+        if (win_slot_valid[slot]) begin
+          assert (u_dut.allocated_q[u_dut.u_win_order.mem_q[slot].id]);
+          assert (!owner_est_q[u_dut.u_win_order.mem_q[slot].id]);
+          assert (owner_slot_q[u_dut.u_win_order.mem_q[slot].id] == WinW'(slot));
+        end
+        if (est_slot_valid[slot]) begin
+          assert (u_dut.allocated_q[u_dut.u_est_order.mem_q[slot].id]);
+          assert (owner_est_q[u_dut.u_est_order.mem_q[slot].id]);
+          assert (owner_slot_q[u_dut.u_est_order.mem_q[slot].id] == WinW'(slot));
+        end
+      end
+
+      // id table against the slave
+      assert (open_q == u_dut.open_q);
+      for (int id = 0; id < AXI_IDS; id++) begin
+        if (awaiting_ar[id]) begin
+          assert (u_dut.allocated_q[id] && !open_q[id] && !u_dut.returned_q[id]);
+          assert (u_dut.received_q[id] == '0);
+        end
+        if (open_q[id]) begin
+          assert (u_dut.allocated_q[id] && !u_dut.returned_q[id]);
+          assert (left_q[id] != '0 && left_q[id] <= CountW'(burst_len_q[id]) + 1'b1);
+          assert (u_dut.received_q[id] + left_q[id] == CountW'(burst_len_q[id]) + 1'b1);
+        end
+        if (u_dut.allocated_q[id] && !open_q[id] && !awaiting_ar[id]) begin
+          assert (u_dut.returned_q[id]);
+          assert (u_dut.received_q[id] == CountW'(burst_len_q[id]) + 1'b1);
+        end
+      end
+      if (u_dut.ar_valid_q) begin
+        assert (u_dut.ar_addr_q == granted_addr_q && u_dut.ar_len_q == granted_len_q);
+      end
+      for (int slot = 0; slot < AXI_IDS; slot++) begin
+        if (win_slot_valid[slot]) begin
+          assert (u_dut.u_win_order.mem_q[slot].len ==
+                  (awaiting_ar[u_dut.u_win_order.mem_q[slot].id] ? u_dut.ar_len_q
+                   : burst_len_q[u_dut.u_win_order.mem_q[slot].id]));
+        end
+        if (est_slot_valid[slot]) begin
+          assert (u_dut.u_est_order.mem_q[slot].len ==
+                  (awaiting_ar[u_dut.u_est_order.mem_q[slot].id] ? u_dut.ar_len_q
+                   : burst_len_q[u_dut.u_est_order.mem_q[slot].id]));
+        end
+      end
+
+      // window list against the order queue, one burst behind while its last beat is stored
+      assert (win_tail_q == u_dut.u_win_order.wr_ptr_q);
+      assert (win_head_q == WinW'(u_dut.u_win_order.rd_ptr_q - win_flight));
+      assert (win_count_q == u_dut.u_win_order.count_q + win_flight);
+      for (int slot = 0; slot < AXI_IDS; slot++) begin
+        if (win_slot_valid[slot]) begin
+          assert (win_len_q[slot] == u_dut.u_win_order.mem_q[slot].len);
+          assert (win_row_q[slot] == u_dut.u_win_order.mem_q[slot].row);
+          assert (win_ring_q[slot] == u_dut.u_win_order.mem_q[slot].ring);
+        end
+      end
+      if (u_dut.win_read_q) begin
+        assert (win_count_q != '0);
+        assert (u_dut.win_read_last_q == (win_beat_q == win_len_q[win_head_q]));
+        assert (u_dut.win_read_addr_q == {win_row_q[win_head_q], win_ring_q[win_head_q] + RING_W'(win_beat_q)});
+      end
+      if (u_dut.win_read_q && !u_dut.win_read_last_q) begin
+        assert (u_dut.win_position_q == CountW'(win_beat_q) + 1'b1);
+      end
+      if (!u_dut.win_read_q) begin
+        assert (u_dut.win_position_q == CountW'(win_beat_q));
+      end
+      if (win_flight || u_dut.u_win_order.count_q == '0) begin
+        assert (u_dut.win_position_q == '0);
+      end
+      if (u_dut.u_win_order.count_q != '0) begin
+        assert (u_dut.win_position_q <= CountW'(u_dut.u_win_order.mem_q[u_dut.u_win_order.rd_ptr_q].len));
+      end
+
+      // estimator list against the order queue and the beats in flight
+      assert (32'(u_dut.u_est_data.count_q) + 32'(u_dut.est_read_q) <= EstDataDepth);
+      assert (u_dut.u_est_data.wr_ptr_q == 2'(u_dut.u_est_data.rd_ptr_q + u_dut.u_est_data.count_q));
+      if (u_dut.u_est_order.count_q != '0) begin
+        assert (u_dut.est_position_q <= CountW'(u_dut.u_est_order.mem_q[u_dut.u_est_order.rd_ptr_q].len));
+      end else begin
+        assert (u_dut.est_position_q == '0);
+      end
+      if (!halt_seen_q) begin
+        assert (est_count_q <= (EstW + 1)'(EstDepth));
+        assert (est_tail_q == EstW'(est_head_q + est_count_q));
+        assert (est_chain_ok);
+        assert (u_dut.est_position_q == est_index);
+        assert (est_count_q == (EstW + 1)'(u_dut.u_est_order.count_q) + est_done);
+        for (int slot = 0; slot < AXI_IDS; slot++) begin
+          if (est_slot_valid[slot]) begin
+            assert (est_len_q[est_entry_at(WinW'(slot))] == u_dut.u_est_order.mem_q[slot].len);
+          end
+        end
+      end
+    end
+  end
+
   // reachability
   logic window_done_q;
+  logic all_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_done_q <= 1'b0;
-    end else if (win_pop) begin
-      window_done_q <= 1'b1;
+      all_open_q    <= 1'b0;
+    end else begin
+      if (win_pop) begin
+        window_done_q <= 1'b1;
+      end
+      if (open_q == '1) begin
+        all_open_q <= 1'b1;
+      end
     end
   end
 
@@ -375,6 +588,8 @@ module tcn_fetch_axi_rd_formal
       cover (ar_fire && arid == AXI_ID_W'(1) && win_count_q == '0);
       cover (proto_err);
       cover (flush_i);
+      cover (open_q == '1);
+      cover (all_open_q && win_pop && win_len_q[win_head_q] == BURST_LEN_W'(AXI_MAX_BEATS - 1));
     end
   end
 
