@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Each row gives
+19. Cases 20 and 21 concern the reach of the formal proofs. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -164,3 +164,27 @@ the failing case, its severity, the change made, and the test that covers it.
      - low
      - None needed. The fetcher delivers five aligned words per row.
      - ``unit/tile_fetch``
+   * - 20
+     - Shallow bus-master proofs. The read master was proved for 14 cycles
+       and the write master for 24, too few to reach sixteen bursts
+       outstanding with a full 16-beat burst behind them. An ID reused or a
+       W beat miscounted only in that state would have passed.
+     - medium
+     - Both proofs are unbounded by k-induction, with lemmas that tie the ID
+       table, order queues, data credit and burst queue to the harness, and
+       the write proof uses the writer's own 64-beat buffer and 8-burst
+       queue. The beat buffer has a proof of its own, which lets the write
+       proof replace its output with an in-order model. Both cover runs
+       reach sixteen IDs outstanding and a 16-beat burst completing.
+     - ``fetch_axi_rd``, ``out_axi_wr`` and ``out_beat_fifo`` proofs and
+       covers
+   * - 21
+     - Fixed-size tile-walk proof. The tile order was proved for 96 x 70
+       with two frames and 66 x 64 with three only, so a wrong partial tile
+       or last flag at another size, such as an 8190-pixel frame with a
+       30-pixel last column, was outside the proof.
+     - medium
+     - Width, height, frame count and reference are free at each job start
+       within the descriptor limits, and the tile size and index are also
+       checked in simulation.
+     - ``fetch_sched`` proof, ``tcn_tile_fetch_checker``

@@ -316,12 +316,14 @@ Formal proofs
 -------------
 
 SymbiYosys proves the queue bounds, the shadow rule, the stage order and
-the abort bound on the job queue, the tile order on the fetch scheduler
-(both unbounded), and the ID, beat-count and response rules of both bus
-masters and the row order of the rectangle writer (bounded). ``make
-formal`` runs them. The proof table, with each depth and the checker
-assertion that mirrors each property in simulation, is in the Formal
-proofs document.
+the abort bound on the job queue, the tile order on the fetch scheduler for
+every legal frame size, frame count and reference, and the ID, beat-count
+and response rules of both bus masters, all unbounded. The row order of the
+rectangle writer is proved to a depth of 16 cycles. The cover runs reach
+sixteen bursts outstanding on both masters and a 16-beat burst completing.
+``make formal`` runs them. The proof table, with each depth, run time and
+the checker assertion that mirrors each property in simulation, is in the
+Formal proofs document.
 
 Code coverage
 -------------
