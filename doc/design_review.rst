@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Cases 20 to 22 concern the RAM wrappers themselves, and case 23 was
-found by the idle-gap power measurement. Each row gives
+19. Cases 20 to 22 concern the RAM wrappers themselves, case 23 was found
+by the idle-gap power measurement, and cases 24 and 25 concern the reach of
+the formal proofs. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -202,7 +203,7 @@ the failing case, its severity, the change made, and the test that covers it.
        The ingress line buffers and the denoiser's row carry, which merge
        reads and writes onto one-port RAMs, are checked for a read and a
        write in one cycle and for a request that does not reach the port.
-     - ``formal-out_axi_wr-bmc`` and its cover of a stray response in the
+     - the ``out_axi_wr`` proof and its cover of a stray response in the
        allocation cycle, every unit test and top-level case,
        ``unit/lib_sim``
    * - 22
@@ -226,3 +227,27 @@ the failing case, its severity, the change made, and the test that covers it.
        arbiter.
      - ``make power``, ``power_video`` and ``idle_gap_video`` (idle gate
        checker), ``pyramid``, ``align_video``, ``stall_pyramid_narrow``
+   * - 24
+     - Shallow bus-master proofs. The read master was proved for 14 cycles
+       and the write master for 24, too few to reach sixteen bursts
+       outstanding with a full 16-beat burst behind them. An ID reused or a
+       W beat miscounted only in that state would have passed.
+     - medium
+     - Both proofs are unbounded by k-induction, with lemmas that tie the ID
+       table, order queues, data credit and burst queue to the harness, and
+       the write proof uses the writer's own 64-beat buffer and 8-burst
+       queue. The beat buffer has a proof of its own, which lets the write
+       proof replace its output with an in-order model. Both cover runs
+       reach sixteen IDs outstanding and a 16-beat burst completing.
+     - ``fetch_axi_rd``, ``out_axi_wr`` and ``out_beat_fifo`` proofs and
+       covers
+   * - 25
+     - Fixed-size tile-walk proof. The tile order was proved for 96 x 70
+       with two frames and 66 x 64 with three only, so a wrong partial tile
+       or last flag at another size, such as an 8190-pixel frame with a
+       30-pixel last column, was outside the proof.
+     - medium
+     - Width, height, frame count and reference are free at each job start
+       within the descriptor limits, and the tile size and index are also
+       checked in simulation.
+     - ``fetch_sched`` proof, ``tcn_tile_fetch_checker``
