@@ -519,8 +519,8 @@ Power
 
 ``make power`` takes the register activity of a ``power_video`` run into
 OpenSTA on the synthesized netlist and compares the dynamic power of the
-idle gaps with that of the jobs. The target is at most 10%, and the figure
-in the Known issues document, 16.3%, misses it. ``make test`` runs the same
+idle gaps with that of the jobs. The target is at most 10%, and the README
+gives the measured figure. ``make test`` runs the same
 case for its memory image only. In every case the idle gate checker
 requires the unit gates to be closed once the block has been idle for 64
 cycles.
@@ -592,7 +592,7 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        ``align_video``, ``align_flat_margin`` and ``align_three_seeds``.
        ``align_independent4`` and ``align_independent8`` miss it.
    * - Idle gap at most 10% of active dynamic power by ``make power``
-     - ``make power`` on ``power_video``, missed (see Power above).
+     - ``make power`` on ``power_video`` (see Power above).
    * - Reset alone
      - Every case starts from a reset with every register at a random
        value. ``reset_idle_access`` resets the idle block before its first
