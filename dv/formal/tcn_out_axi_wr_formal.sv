@@ -358,6 +358,7 @@ module tcn_out_axi_wr_formal
   // hands out the pushed beats in order. The beat buffer proof shows that the
   // buffer does the same, so the cut loses nothing.
   localparam int unsigned BufferCountW = $clog2(BufferBeats + 1);
+  localparam int unsigned BufferAddrW = $clog2(BufferBeats);
 
   logic [BufferCountW-1:0] buffered_q;
   logic                    buffer_pop;
@@ -591,6 +592,13 @@ module tcn_out_axi_wr_formal
         assert (u_dut.id_client_q[u_dut.aw_id_q] == queued_client_q[queued_head_q]);
         assert (!issued_q[u_dut.aw_id_q]);
       end
+
+      // beat buffer pointers
+      // The cut leaves the buffer's own state unrelated to the model, so only the pointer
+      // rule that keeps its RAM from reading the word being written is stated here.
+      assert (u_dut.u_buffer.stored_q <= BufferCountW'(BufferBeats));
+      assert (u_dut.u_buffer.write_pointer_q
+              == BufferAddrW'(u_dut.u_buffer.read_pointer_q + u_dut.u_buffer.stored_q));
 
       // id pool against the slave
       assert (issued_q == u_dut.id_issued_q);
