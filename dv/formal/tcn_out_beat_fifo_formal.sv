@@ -126,6 +126,9 @@ module tcn_out_beat_fifo_formal (
       assert (u_dut.read_pointer_q == 6'(popped_q + in_flight));
       assert (u_dut.u_prefetch.rd_ptr_q == 2'(popped_q));
       assert (u_dut.u_prefetch.wr_ptr_q == 2'(popped_q + prefetched));
+      if (u_dut.read_pending_q) begin
+        assert (u_dut.u_ram.g_no_hold.read_valid_q);
+      end
       assert (tracked_q == (offset < held));
       if (tracked_q && offset < prefetched) begin
         assert (u_dut.u_prefetch.mem_q[2'(watched)] == tracked_data_q);
