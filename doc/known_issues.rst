@@ -178,18 +178,16 @@ Weaknesses
        and the same bias with the pedestal at 0, so the scene cannot show
        the fault of clamping at black.
    * - Gated clock activity in ``make power``
-     - OpenSTA gives the output of a clock-gate cell a propagated activity,
-       not that of the clock, and far below the simulation's while the gate
-       is open. In the job windows of ``power_video`` the pyramid builder's
-       gated clock gets 4.5e7 transitions per second against 3.7e8 from
-       the simulation. The active dynamic power (10.18 mW) and the energy
-       per frame are therefore lower bounds for every gated unit, and the
-       idle gap ratio (2.22%) is an upper bound. The drop of the active
-       figure from 13.49 mW in the run before the builder's gate is partly
-       this effect, because the builder's clock was counted in full on the
-       free clock. The gap is understated only in the few cycles after each
-       job in which gates close. The gate outputs could be annotated from
-       the simulated enables instead.
+     - The power figures in Tacna-HDR (sections Measured results and
+       Power) come from a run made before the clock-gate outputs were
+       annotated from the simulated enables. OpenSTA caps the activity of a
+       pin at one transition per slew, and in that run the unbuffered gated
+       clock nets, with slews above 20 ns, were held far below the
+       simulation. The pyramid builder's gated clock got 4.5e7 transitions
+       per second in the job windows against 3.7e8 from the simulation. The
+       active dynamic power (10.18 mW) and the energy per frame given there
+       are lower bounds for every gated unit, and the idle gap ratio
+       (2.22%) is an upper bound, until ``make power`` is run again.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in

@@ -77,10 +77,21 @@ set ports [all_inputs -no_clocks]
 foreach port $ports {
   puts $stream "port [get_full_name $port] - [get_full_name $port]"
 }
+set gates {}
+foreach cell [get_cells -quiet -filter "ref_name =~ ICG*"] {
+  set pin [get_pins -of_objects $cell -filter "direction == output"]
+  lappend gates $pin
+  set wrapper [join [lrange [split [get_full_name $cell] "."] 0 end-1] "."]
+  puts $stream "gate [get_full_name $pin] [get_property $pin lib_pin_name] $wrapper"
+}
 close $stream
-set clock_gates [llength [get_cells -quiet -filter "ref_name =~ ICG*"]]
-puts "power: [llength $registers] flop outputs and [llength $ports] inputs to annotate,\
-  $macro_outputs RAM macro outputs left idle, $clock_gates clock gates"
+puts "power: [llength $registers] flop outputs, [llength $ports] inputs and [llength $gates]\
+  clock gates to annotate, $macro_outputs RAM macro outputs left idle"
+
+# OpenSTA caps the activity of a pin at one transition per slew, and before clock tree synthesis
+# a gated clock net drives up to thousands of clock pins unbuffered, with slews above 20 ns. The
+# gate outputs are given the ideal clock's slew of 0, at which clock pins are already costed.
+set_assigned_transition 0 $gates
 
 exec python3 [file join [file dirname [info script]] power_vcd.py] $::env(POWER_VCD) \
   $::env(POWER_RESULTS) $work/targets.txt $work --scope $::env(POWER_SCOPE) \
@@ -90,6 +101,14 @@ set derived [dict create]
 set stream [open $work/derived.txt r]
 while { [gets $stream line] >= 0 } {
   dict set derived $line 1
+}
+close $stream
+
+set stream [open $work/gates.txt r]
+while { [gets $stream line] >= 0 } {
+  lassign $line pin active gap
+  set open_share(active,$pin) $active
+  set open_share(gap,$pin) $gap
 }
 close $stream
 
@@ -118,7 +137,18 @@ set failed 0
 foreach kind { active gap } {
   read_vcd -scope power $work/$kind.vcd
 
-  # every flop output but those left to propagation must carry its own VCD activity
+  # -activity is in transitions per clock period, so a free clock is 2 and a gate open in a
+  # share s of the cycles passes 2 * s, high for s / 2 of the time
+  foreach pin $gates {
+    set name [get_full_name $pin]
+    if { [info exists open_share($kind,$name)] } {
+      set share $open_share($kind,$name)
+      set_power_activity -pins $pin -activity [expr { 2.0 * $share }] -duty [expr { 0.5 * $share }]
+    }
+  }
+
+  # every flop output but those left to propagation must carry its own VCD activity, and every
+  # gated clock pin the activity of its gate
   set missing 0
   set stream [open $work/$kind.unannotated.txt w]
   foreach pin [concat $registers $ports] {
@@ -128,9 +158,28 @@ foreach kind { active gap } {
       puts $stream $name
     }
   }
+  set gated_pins 0
+  foreach pin $gates {
+    set name [get_full_name $pin]
+    if { ![info exists open_share($kind,$name)] } {
+      incr missing
+      puts $stream $name
+      continue
+    }
+    set expected [expr { 2.0 * $open_share($kind,$name) / ($period * 1e-12) }]
+    set net [get_nets -of_objects $pin]
+    foreach clock_pin [concat $pin [get_pins -of_objects $net -filter "direction == input"]] {
+      lassign [get_property $clock_pin activity] density duty origin
+      if { $origin ni { user propagated } || abs($density - $expected) > 1e-3 * $expected + 1.0 } {
+        incr missing
+        puts $stream "[get_full_name $clock_pin] $density $origin, expected $expected"
+      }
+      incr gated_pins
+    }
+  }
   close $stream
-  puts "power: $kind window, $missing flop outputs or inputs without VCD activity,\
-    [dict size $derived] flop outputs derived by OpenSTA"
+  puts "power: $kind window, $missing flop outputs, inputs or gated clock pins without their\
+    activity, [dict size $derived] flop outputs derived by OpenSTA, $gated_pins gated clock pins"
   if { $missing > 0 } {
     puts "power: FAIL, see $work/$kind.unannotated.txt"
     set failed 1

@@ -2,7 +2,8 @@
 """Cut the simulation VCD into an active and an idle activity file for OpenSTA's read_vcd.
 
 Each pin to annotate gets one 1-bit variable, named by its OpenSTA path and carrying the value
-of the RTL bit it stands for, inverted on a QN pin.
+of the RTL bit it stands for, inverted on a QN pin. Clock-gate outputs are not in the files,
+and get the share of each window's cycles in which their gate was open.
 """
 import argparse
 import itertools
@@ -33,6 +34,11 @@ MEMORY_WORD = re.compile(r"^(.*)\[0\]\[(\d+)\]$")
 ROW_REGISTER = re.compile(r"^(.*)\.g_macros\.(read_row_q|row_q)(?:\[(\d+)\])?$")
 ROW_ADDRESS = {"read_row_q": "raddr_i", "row_q": "addr_i"}
 RESET_TO_ONE = re.compile(r"_[PN][PN]1[PN]?_$")
+# The RAM wrappers' row gates exist only in synthesis. Row r opens with the wrapper's request,
+# write or read enable and the top address bits equal to r.
+RAM_GATE = re.compile(r"^(.*)\.g_macros\.g_rows\[(\d+)\]\.u_(row|write|read)_gate$")
+RAM_GATE_PORTS = {"row": ("req_i", "addr_i"), "write": ("we_i", "waddr_i"),
+                  "read": ("re_i", "raddr_i")}
 CHANNEL_INPUT = re.compile(r"^(\w*_axis?_(?:ar|aw|r|w|b|t))(?!valid_i$)\w+_i$")
 
 
@@ -271,7 +277,7 @@ def main():
     state_pins = {pin for flops in recoded.values() for _, _, pin, _ in flops}
     for kind, pin, port, source in targets:
         inverted = port == "QN"
-        if source == "-" or pin in state_pins:
+        if kind == "gate" or source == "-" or pin in state_pins:
             continue
         for name in rtl_names(kind, source, widths, rows):
             if name in bits:
@@ -281,6 +287,41 @@ def main():
                 break
         else:
             unmatched.append(pin)
+
+    # A gate passes a cycle when its enable is high just before the rising edge of its own clock,
+    # which is itself gated for a gate behind another. Gates are (pin, clock, enable, row select).
+    gate_rows = {}
+    for kind, _, _, source in targets:
+        ram = RAM_GATE.match(source)
+        if kind == "gate" and ram:
+            key = (ram.group(1), ram.group(3))
+            gate_rows[key] = gate_rows.get(key, 0) + 1
+    gates = []
+    watch = {}
+    for kind, pin, _, source in targets:
+        if kind != "gate":
+            continue
+        ram = RAM_GATE.match(source)
+        select = None
+        if ram:
+            wrapper, row, port = ram.group(1), int(ram.group(2)), ram.group(3)
+            enable_name, address_name = RAM_GATE_PORTS[port]
+            enable, clock = bits.get(f"{wrapper}.{enable_name}"), bits.get(f"{wrapper}.clk_i")
+            row_bits = (gate_rows[(wrapper, port)] - 1).bit_length()
+            if row_bits:
+                address = f"{wrapper}.{address_name}"
+                low = bits.get(f"{address}[{widths.get(address, 0) - row_bits}]")
+                select = (low[0], low[1], row_bits, row) if low else False
+        else:
+            enable, clock = bits.get(f"{source}.en_latched"), bits.get(f"{source}.clk_i")
+        if enable is None or clock is None or select is False:
+            unmatched.append(pin)
+            continue
+        for code in {enable[0], clock[0]} | ({select[0]} if select else set()):
+            fanout.setdefault(code, [])
+        for code in {enable[0]} | ({select[0]} if select else set()):
+            watch.setdefault(code, []).append(len(gates))
+        gates.append((pin, clock[0], enable, select))
     with open(f"{args.outdir}/unmatched.txt", "w") as out:
         out.write("".join(f"{pin}\n" for pin in unmatched))
     with open(f"{args.outdir}/derived.txt", "w") as out:
@@ -303,6 +344,29 @@ def main():
     values = {code: 0 for code in fanout}
     latent = {code: 0 for code in valid_of}
     pin_values = [1 if inverted else 0 for _, inverted in outputs]
+
+    # rising edges of each gate clock, and the edge count at which each gate last opened
+    edges = {clock: 0 for _, clock, _, _ in gates}
+    since = [None] * len(gates)
+    open_cycles = {kind: [0] * len(gates) for kind in writers}
+
+    def gate_open(number):
+        _, _, (code, offset), select = gates[number]
+        if not (values[code] >> offset) & 1:
+            return False
+        if select is None:
+            return True
+        code, offset, width, row = select
+        return (values[code] >> offset) & ((1 << width) - 1) == row
+
+    def update_gate(number):
+        clock = gates[number][1]
+        if gate_open(number):
+            if since[number] is None:
+                since[number] = edges[clock]
+        elif since[number] is not None:
+            open_cycles[inside][number] += edges[clock] - since[number]
+            since[number] = None
 
     # state code each decoder rank stands for, fixed when the first window opens
     codes_of = {}
@@ -336,8 +400,14 @@ def main():
             if inside is None and start <= new_time:
                 writers[kind].open_window(start, snapshot())
                 inside = kind
+                for number in range(len(gates)):
+                    update_gate(number)
             if inside is not None and end <= new_time:
                 writers[inside].close_window(end)
+                for number, (_, clock, _, _) in enumerate(gates):
+                    if since[number] is not None:
+                        open_cycles[inside][number] += edges[clock] - since[number]
+                        since[number] = None
                 inside = None
                 window += 1
                 continue
@@ -356,9 +426,14 @@ def main():
             state = codes_of[code][rank]
             if (old == state) != (new == state):
                 pending.append((number, int(new == state) ^ inverted))
+        for number in watch.get(code, ()):
+            update_gate(number)
 
     # the changes of one dumped time, valids first
     def settle():
+        for code, new in step:
+            if code in edges and new and not values[code]:
+                edges[code] += 1
         for code, new in step:
             if code in valids:
                 apply(code, new)
@@ -414,10 +489,15 @@ def main():
               f"seams")
     with open(f"{args.outdir}/windows.txt", "w") as out:
         out.write("".join(f"{key} {value}\n" for key, value in summary.items()))
+    with open(f"{args.outdir}/gates.txt", "w") as out:
+        for number, (pin, _, _, _) in enumerate(gates):
+            shares = [open_cycles[kind][number] / summary[f"{kind}_cycles"] for kind in writers]
+            out.write(f"{pin} {shares[0]:.6f} {shares[1]:.6f}\n")
     print(f"power_vcd: {len(valid_of)} input payloads held while their valid is low")
     print(f"power_vcd: {len(state_pins)} flop outputs of {len(recoded)} recoded state machines "
           f"decoded, {len(derived)} unnamed flops left to OpenSTA, listed in "
           f"{args.outdir}/derived.txt")
+    print(f"power_vcd: {len(gates)} clock gates matched, open share in {args.outdir}/gates.txt")
     print(f"power_vcd: {len(outputs)} pins matched, {len(unmatched)} unmatched, "
           f"listed in {args.outdir}/unmatched.txt")
 

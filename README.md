@@ -151,8 +151,8 @@ followed by an idle gap longer than the job. The case is also checked
 against the model. `syn/power_vcd.py` cuts the VCD into an active file (the
 job windows, from push to `JOB_DONE`) and a gap file (the idle gaps), and
 `report_power` runs once on each. The target fails when the gap is above
-10% of the active dynamic power, or when any flop output or input port of
-the netlist has no activity from the VCD.
+10% of the active dynamic power, or when any flop output, input port or
+clock-gate output of the netlist has no activity from the simulation.
 
 Simulation names are matched to the flat netlist as follows. A flop is
 named after the RTL bit it drives, with a dot between levels and a Yosys
@@ -175,6 +175,22 @@ path, inverted on a QN pin. The exceptions are:
   only overstate their activity.
 - AXI and AXI4-Stream payload inputs hold their value while their valid is
   low, as an interconnect would, and tie cells have no activity.
+
+Clock-gate outputs are annotated per window rather than through the VCD.
+Each ICG cell is named after its `tcn_clock_gate` wrapper with `.u_icg`
+added. For every wrapper the script counts the cycles of the window in
+which `en_latched` is high just before a rising edge of the wrapper's own
+`clk_i`, and the gate output is given a share `s` of the window's cycles
+as `set_power_activity -activity 2s -duty s/2`, in transitions per clock
+period. The row gates of the RAM wrappers exist only in synthesis. They
+take the request, write or read enable of the simulation model with the
+top address bits equal to the row. The clock pins behind a gate take its
+activity by propagation, and the target fails when the gate output or any
+of them reads back a different one. OpenSTA caps the activity of a pin at one transition per
+slew, and an unbuffered gated clock net before clock tree synthesis has
+slews above 20 ns. The gate outputs are therefore assigned the ideal
+clock's slew of 0 with `set_assigned_transition`. The internal power of
+clock pins is looked up at the ideal slew in any case.
 
 RAM macros have no sequential model in their liberty files, so OpenSTA
 leaves their outputs idle in both windows, which can only raise the gap's
@@ -207,11 +223,8 @@ the power left is that of the logic on the free clock:
 | other units (gate hold counters) and glue logic | 0.011 mW |
 | `u_ingress.u_pyramid` | 0.000 mW |
 
-OpenSTA gives the output of a clock-gate cell a propagated activity, not
-that of the clock, and it is far lower than the simulation shows while the
-gate is open. In the job windows the pyramid builder's gated clock gets
-4.5e7 transitions per second, where the simulation, with the gate open in
-48% of the cycles, gives 3.7e8. The clock power of every gated unit in the
-job windows is understated in this way, so the active power and the energy
-figures are lower bounds and the gap ratio is an upper bound. A closed gate
-gets no activity, as it should.
+The figures above come from a run made before the clock-gate outputs were
+annotated. In that run the slew cap held the pyramid builder's gated clock
+to 4.5e7 transitions per second in the job windows, where the simulation,
+with the gate open in 48% of the cycles, gives 3.7e8. They understate the
+active power of every gated unit and overstate the gap ratio.
