@@ -180,17 +180,19 @@ Clock-gate outputs are annotated per window rather than through the VCD.
 Each ICG cell is named after its `tcn_clock_gate` wrapper with `.u_icg`
 added. For every wrapper the script counts the cycles of the window in
 which `en_latched` is high just before a rising edge of the wrapper's own
-`clk_i`, and the gate output is given a share `s` of the window's cycles
-as `set_power_activity -activity 2s -duty s/2`, in transitions per clock
-period. The row gates of the RAM wrappers exist only in synthesis. They
+`clk_i`. The row gates of the RAM wrappers exist only in synthesis, and
 take the request, write or read enable of the simulation model with the
-top address bits equal to the row. The clock pins behind a gate take its
-activity by propagation, and the target fails when the gate output or any
-of them reads back a different one. OpenSTA caps the activity of a pin at one transition per
-slew, and an unbuffered gated clock net before clock tree synthesis has
-slews above 20 ns. The gate outputs are therefore assigned the ideal
-clock's slew of 0 with `set_assigned_transition`. The internal power of
-clock pins is looked up at the ideal slew in any case.
+top address bits equal to the row. A gate open in a share `s` of the
+window's cycles is given `set_power_activity -activity 2s -duty s/2`, in
+transitions per clock period, and the clock pins behind it take that
+activity by propagation. The target fails when a gate output or any clock
+pin behind it reads back a different activity.
+
+OpenSTA caps the activity of a pin at one transition per slew, and an
+unbuffered gated clock net before clock tree synthesis has slews above
+20 ns. The gate outputs are therefore assigned the ideal clock's slew of 0
+with `set_assigned_transition`. The internal power of clock pins is looked
+up at the ideal slew in any case.
 
 RAM macros have no sequential model in their liberty files, so OpenSTA
 leaves their outputs idle in both windows, which can only raise the gap's
