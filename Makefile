@@ -83,3 +83,6 @@ include syn/synth.mk
 
 # activity-based power of the synthesized netlist, outside CI
 include syn/power.mk
+
+# layout of the block in parts, outside CI
+include syn/pnr.mk

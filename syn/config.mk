@@ -1,5 +1,8 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = tcn_hdr_top
+
+# top of the run, the whole block unless a layout part is named
+PART ?=
+export DESIGN_NAME = $(or $(PART),tcn_hdr_top)
 
 TCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -8,6 +11,9 @@ tcn_files = $(if $(1),$(foreach entry,$(shell sed 's/^-f  */@/' $(TCN_ROOT)/$(1)
 
 export VERILOG_FILES := $(call tcn_files,rtl/tcn_hdr_syn.f)
 export SDC_FILE      = $(TCN_ROOT)/syn/constraints.sdc
+
+# 1 leaves rst_ni out of timing, for runs before placement only
+export RESET_UNTIMED ?= 0
 
 # front end
 export SYNTH_HDL_FRONTEND = slang
@@ -32,3 +38,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # physical
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# layout
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export TNS_END_PERCENT  ?= 100

@@ -1,5 +1,3 @@
-current_design tcn_hdr_top
-
 # picoseconds, as in the ASAP7 libraries
 set clk_name clk
 set clk_port_name clk_i
@@ -19,6 +17,9 @@ set_output_delay -min $io_min_delay -clock $clk_name [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# The reset net has no buffer tree until placement, and its recovery and removal checks
-# belong to the reset synchronizer outside the block, so rst_ni is left out of timing.
-set_false_path -from [get_ports rst_ni]
+# The reset net has no buffer tree until placement, so make synth (RESET_UNTIMED=1) leaves
+# rst_ni out of timing. Layout runs buffer the net after placement and time its recovery
+# and removal checks from the port's input delays.
+if { [info exists ::env(RESET_UNTIMED)] && $::env(RESET_UNTIMED) } {
+  set_false_path -from [get_ports rst_ni]
+}

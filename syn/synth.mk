@@ -1,7 +1,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_WORK = $(abspath $(BUILD)/synth)
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=2
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=2 RESET_UNTIMED=1
 
 .PHONY: synth
 synth:
