@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
 could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Each row gives
+19. Case 20 concerns the timing constraints of the layout runs. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -164,3 +164,14 @@ the failing case, its severity, the change made, and the test that covers it.
      - low
      - None needed. The fetcher delivers five aligned words per row.
      - ``unit/tile_fetch``
+   * - 20
+     - Reset false path before placement, timed in layout. ``make synth``
+       leaves ``rst_ni`` out of timing because the reset net has no buffer
+       tree before placement. Kept in the layout runs, the same exception
+       would hide every recovery and removal failure.
+     - medium
+     - The constraints apply the false path only when ``RESET_UNTIMED`` is
+       1, which only ``make synth`` sets. Layout runs buffer the reset net
+       after placement and time its recovery and removal checks at both
+       corners.
+     - ``make pnr`` (reset slack of every part in its report)
