@@ -1,5 +1,11 @@
-# layout parts, in run order
-PNR_PARTS = tcn_job_ctrl tcn_out_write tcn_tile_fetch tcn_ingress tcn_motion_est
+# layout parts, least slack before placement first
+PNR_PARTS = \
+  tcn_ingress_stream tcn_merge_accum tcn_fetch_axi_rd tcn_merge_weight tcn_dn_threshold \
+  tcn_me_reader tcn_merge_drain tcn_dn_window tcn_dn_filter tcn_ingress_pyramid \
+  tcn_job_queue tcn_me_search tcn_fetch_sched tcn_fetch_window tcn_me_sched \
+  tcn_ingress_defect tcn_out_rect tcn_out_curve tcn_ingress_pack tcn_job_regs \
+  tcn_out_axi_wr tcn_merge_stats tcn_job_validate tcn_merge_window tcn_out_stats \
+  tcn_merge_pass tcn_dn_seq tcn_dn_store tcn_ingress_wr_arb
 
 PNR_CORES ?= 4
 PNR_WORK = $(abspath $(BUILD)/pnr)
@@ -11,7 +17,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 ifeq ($(PART),)
 pnr:
-	@for part in $(PNR_PARTS); do $(MAKE) --no-print-directory pnr PART=$$part || exit 1; done
+	@failed=; for part in $(PNR_PARTS); do $(MAKE) --no-print-directory pnr PART=$$part || failed="$$failed $$part"; done; \
+	  if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
 else
 pnr:
 	@mkdir -p $(PNR_WORK)/$(PART)
