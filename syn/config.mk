@@ -40,6 +40,12 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # layout
-export CORE_UTILIZATION ?= 45
+# Parts with many ports for their logic are sized by their pins, because the pin
+# placer needs about 0.1 um of die edge per port.
+CORE_UTILIZATION_tcn_ingress_stream = 4
+CORE_UTILIZATION_tcn_job_validate   = 10
+CORE_UTILIZATION_tcn_job_regs       = 35
+CORE_UTILIZATION_tcn_job_queue      = 25
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PART)),45)
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT  ?= 100
