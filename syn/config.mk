@@ -46,6 +46,7 @@ CORE_UTILIZATION_tcn_ingress_stream = 4
 CORE_UTILIZATION_tcn_job_validate   = 10
 CORE_UTILIZATION_tcn_job_regs       = 35
 CORE_UTILIZATION_tcn_job_queue      = 25
+CORE_UTILIZATION_tcn_ingress_wr_arb = 10
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PART)),45)
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT  ?= 100
