@@ -82,6 +82,8 @@ make coverage # line and branch coverage of the RTL, and the test plan's cover p
 make mutants # deliberate one-line faults against the tests that should catch them
 make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 make power   # power of the synthesized netlist from simulated activity, outside CI
+make pnr PART=tcn_merge_accum  # layout of one part, outside CI
+make pnr-report  # one row for every layout part run so far
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
@@ -180,3 +182,42 @@ share. Every macro row has its own clock gate, because the liberty files
 charge each clock edge whatever the enables. Energy per merged frame is the
 active power, dynamic and leakage, times the mean job window, and the
 3840x2160 figure scales it by the pixel count.
+
+## Layout
+
+The block is laid out in parts with the stock flow. Every unit is larger
+than one run may be on the 8-core, 24 GB build machine next to other work
+(about 35,000 cells), so each part is a submodule of a unit, listed by
+`PNR_PARTS` in `syn/pnr.mk`. `make pnr PART=<module>` synthesizes, places,
+builds the clock tree for and routes one part in `build/pnr/<module>`, then
+reports it. `make pnr` runs every part in turn, and `make pnr-report`
+prints one row for each part run so far.
+
+A run takes the configuration and constraints of `make synth` with the part
+as the top (`PART` sets `DESIGN_NAME`) and the file list of the whole block.
+It uses 4 threads, a core utilization of 45%, a placement density of 0.60
+and a 2 um halo around every macro. The platform's power grid ties the M4
+rails of each macro to the M5 stripes. The part's ports take the input and
+output delays of the constraints (780 ps maximum, 130 ps minimum) against
+the 2.60 ns clock on `clk_i`. In the block each part sits behind its unit's
+clock gate and next to other parts, so a run sees neither the gate's
+insertion delay nor the real delays of its neighbours. Every part is
+instantiated in its unit with its default parameters, so no part needs
+parameters of its own. The logic in the unit tops (clock gates, FIFOs and
+registers between submodules) and in `tcn_hdr_top` belongs to no part.
+
+The constraints make `rst_ni` a false path only when `RESET_UNTIMED` is 1,
+which `make synth` sets because the reset net has no buffer tree before
+placement. In a layout run the reset net is buffered after placement, and
+its recovery and removal checks are timed with the other setup and hold
+checks.
+
+After the flow, `syn/pnr_report.tcl` loads the final database with its
+extracted parasitics and writes `pnr.rpt`, and `syn/pnr_table.py` reads it
+with the router's log and the run's time. A part fails when a report or
+figure is missing or does not parse, when the worst setup or hold slack at
+the WC or BC corner is below 0 ps (the reset port's recovery and removal
+checks are also reported on their own), when detailed routing leaves a DRC
+violation, when a macro is unplaced, or when `check_power_grid` finds an
+instance cut off from VDD or VSS. Power is the total at the WC corner with
+the tool's default activity, for comparing parts only.
