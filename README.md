@@ -221,3 +221,45 @@ checks are also reported on their own), when detailed routing leaves a DRC
 violation, when a macro is unplaced, or when `check_power_grid` finds an
 instance cut off from VDD or VSS. Power is the total at the WC corner with
 the tool's default activity, for comparing parts only.
+
+### Parts
+
+Synthesized alone by the flow, `tcn_job_ctrl` has 88,689 cells and
+`tcn_tile_fetch` 76,110. The other units hold 8,416 to 15,184 flops and
+clock gates each and were split without synthesizing them whole. Cells are
+standard cells after the flow's synthesis of the part alone, and slack is
+the part's worst setup endpoint in `make synth` of the whole block.
+`tcn_merge_weight` and `tcn_dn_filter` have one instance per lane, and one
+run covers both. The parts hold all 222 macros of the block.
+
+| Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
+|---|---|---|---|---|---|
+| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | not run yet |
+| tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | not run yet |
+| tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | not run yet |
+| tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
+| tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 895 | not run yet |
+| tcn_me_reader | tcn_motion_est | 31,903 | 8 | 907 | not run yet |
+| tcn_merge_drain | tcn_merge | 35,794 | 2 | 921 | not run yet |
+| tcn_dn_window | tcn_denoise | 29,819 | 0 | 927 | not run yet |
+| tcn_dn_filter | tcn_denoise | 10,058 | 0 | 928 | not run yet |
+| tcn_ingress_pyramid | tcn_ingress | 34,275 | 27 | 934 | not run yet |
+| tcn_job_queue | tcn_job_ctrl | 76,189 | 0 | 946 | over the limit, not run |
+| tcn_me_search | tcn_motion_est | 69,081 | 10 | 984 | over the limit, not run |
+| tcn_fetch_sched | tcn_tile_fetch | 10,859 | 0 | 993 | passed |
+| tcn_fetch_window | tcn_tile_fetch | 54,525 | 36 | 993 | over the limit, not run |
+| tcn_me_sched | tcn_motion_est | 8,935 | 24 | 1,005 | not run yet |
+| tcn_ingress_defect | tcn_ingress | 16,296 | 14 | 1,006 | not run yet |
+| tcn_out_rect | tcn_out_write | 10,192 | 3 | 1,023 | not run yet |
+| tcn_out_curve | tcn_out_write | 69,399 | 0 | 1,028 | over the limit, not run |
+| tcn_ingress_pack | tcn_ingress | 5,927 | 3 | 1,074 | not run yet |
+| tcn_job_regs | tcn_job_ctrl | 12,958 | 0 | 1,137 | not run yet |
+| tcn_out_axi_wr | tcn_out_write | 11,061 | 3 | 1,238 | not run yet |
+| tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,242 | not run yet |
+| tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,263 | not run yet |
+| tcn_merge_window | tcn_merge | 24,105 | 24 | 1,283 | not run yet |
+| tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,307 | not run yet |
+| tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,660 | not run yet |
+| tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | not run yet |
+| tcn_dn_store | tcn_denoise | 12,771 | 48 | 1,766 | not run yet |
+| tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | not run yet |
