@@ -21,7 +21,7 @@ pnr:
 	  if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
 else
 pnr:
-	@mkdir -p $(PNR_WORK)/$(PART)
+	@mkdir -p $(PNR_WORK)/$(PART) && rm -f $(PNR_WORK)/$(PART)/pnr.rpt
 	/usr/bin/time -v -o $(PNR_WORK)/$(PART)/time.txt $(PNR_FLOW) finish > $(PNR_WORK)/$(PART)/flow.log 2>&1 || (tail -30 $(PNR_WORK)/$(PART)/flow.log; exit 1)
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report > $(PNR_WORK)/$(PART)/report.log 2>&1 || (tail -30 $(PNR_WORK)/$(PART)/report.log; exit 1)
 	$(PYTHON) syn/pnr_table.py $(PNR_WORK) $(PART)
