@@ -14,9 +14,20 @@ Features not complete
    * - Item
      - State
    * - Layout
-     - ``make pnr`` does not exist yet, so no placement, routing, hold check
-       or timing with real clocks has been run, and the synthesized
-       netlist has not been simulated.
+     - ``make pnr`` lays the block out in 29 parts, the submodules of the
+       seven units, because every unit is above the 35,000 cells that one
+       run may take on the build machine. Only ``tcn_fetch_sched`` has been
+       run to the end. It meets setup and hold at both corners with no DRC
+       violation, and its figures are in the layout section of the README.
+       ``tcn_merge_accum`` was being routed when this was written, and the
+       other 27 parts have not been run. Four of them are above the limit
+       and cannot be split further at the module level: ``tcn_job_queue``
+       (76,189 cells), ``tcn_out_curve`` (69,399), ``tcn_me_search``
+       (69,081) and ``tcn_fetch_window`` (54,525). They need a run alone
+       on the machine. Each part is timed against the port budget of the
+       constraints, not against its neighbours, and the logic of the unit
+       tops and of ``tcn_hdr_top`` is in no part, so no layout of the
+       whole block exists. The synthesized netlist has not been simulated.
 
 Targets missed or not measured
 ------------------------------
@@ -28,12 +39,15 @@ Targets missed or not measured
    * - Target
      - State
    * - Timing at 2.60 ns on ASAP7
-     - Met only before placement. ``make synth`` gives a worst setup slack
-       of 321 ps at the slow corner with ideal clocks, no buffering and
-       data pins only, because resets are unbuffered at that stage. Hold
-       is not checked. Two earlier runs failed, by 252 ps in ingress and
-       the merge and then by 4,224 ps in the denoiser, and those paths
-       were rebuilt.
+     - Met by the whole block only before placement. ``make synth`` gives
+       a worst setup slack of 321 ps at the slow corner with ideal clocks,
+       no buffering and data pins only, because resets are unbuffered at
+       that stage. Hold is not checked there. Two earlier runs failed, by
+       252 ps in ingress and the merge and then by 4,224 ps in the
+       denoiser, and those paths were rebuilt. After routing, with
+       propagated clocks and extracted parasitics, setup and hold are met
+       at both corners by the layout parts run so far (see Layout above)
+       and not measured for the others.
    * - Idle gap at most 10% of active dynamic power
      - Missed after two measurements with ``make power``. The first, before
        the job controller's bank gates and the macro row gates, gave 75%.

@@ -263,3 +263,15 @@ run covers both. The parts hold all 222 macros of the block.
 | tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | not run yet |
 | tcn_dn_store | tcn_denoise | 12,771 | 48 | 1,766 | not run yet |
 | tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | not run yet |
+
+### Results
+
+`make pnr-report` gives the rows below. Slack is in picoseconds, worst over
+every endpoint including the reset's recovery and removal checks. Area
+counts standard cells and macros, and utilization is that area over the
+core. Time is the wall time of the flow on the shared machine, and memory
+the peak of its largest step.
+
+| Part | Cells | Macros | Area (um2) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Power (mW) | Time (h:mm) | Memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| tcn_fetch_sched | 11,209 | 0 | 1,533 | 47.2% | 656.4 | 864.9 | 22.9 | 40.7 | 0 | 4.29 | 1:02 | 4.2 |
