@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import math
 import re
 import sys
 from pathlib import Path
@@ -28,9 +29,12 @@ def number(fields, key, source):
     if key not in fields:
         raise ReportError(f"{source}: no {key}")
     try:
-        return float(fields[key])
+        value = float(fields[key])
     except ValueError:
-        raise ReportError(f"{source}: {key} is '{fields[key]}'") from None
+        value = math.nan
+    if not math.isfinite(value):
+        raise ReportError(f"{source}: {key} is '{fields[key]}'")
+    return value
 
 
 def drc_count(log):
