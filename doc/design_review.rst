@@ -7,7 +7,8 @@ could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
 19. Cases 20 to 22 concern the RAM wrappers themselves, case 23 was found
 by the idle-gap power measurement, and cases 24 and 25 concern the reach of
-the formal proofs. Each row gives
+the formal proofs, and case 26 concerns the timing constraints of the
+layout runs. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -251,3 +252,14 @@ the failing case, its severity, the change made, and the test that covers it.
        within the descriptor limits, and the tile size and index are also
        checked in simulation.
      - ``fetch_sched`` proof, ``tcn_tile_fetch_checker``
+   * - 26
+     - Reset false path before placement, timed in layout. ``make synth``
+       leaves ``rst_ni`` out of timing because the reset net has no buffer
+       tree before placement. Kept in the layout runs, the same exception
+       would hide every recovery and removal failure.
+     - medium
+     - The constraints apply the false path only when ``RESET_UNTIMED`` is
+       1, which only ``make synth`` sets. Layout runs buffer the reset net
+       after placement and time its recovery and removal checks at both
+       corners.
+     - ``make pnr`` (reset slack of every part in its report)

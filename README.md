@@ -82,6 +82,8 @@ make coverage # line and branch coverage of the RTL, and the test plan's cover p
 make mutants # deliberate one-line faults against the tests that should catch them
 make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 make power   # power of the synthesized netlist from simulated activity, outside CI
+make pnr PART=tcn_merge_accum  # layout of one part, outside CI
+make pnr-report  # one row for every layout part run so far
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
@@ -230,3 +232,96 @@ annotated. In that run the slew cap held the pyramid builder's gated clock
 to 4.5e7 transitions per second in the job windows, where the simulation,
 with the gate open in 48% of the cycles, gives 3.7e8. They understate the
 active power of every gated unit and overstate the gap ratio.
+
+## Layout
+
+The block is laid out in parts with the stock flow. Every unit is larger
+than one run may be on the 8-core, 24 GB build machine next to other work
+(about 35,000 cells), so each part is a submodule of a unit, listed by
+`PNR_PARTS` in `syn/pnr.mk`. `make pnr PART=<module>` synthesizes, places,
+builds the clock tree for and routes one part in `build/pnr/<module>`, then
+reports it. `make pnr` runs every part in turn, and `make pnr-report`
+prints one row for each part run so far.
+
+A run takes the configuration and constraints of `make synth` with the part
+as the top (`PART` sets `DESIGN_NAME`) and the file list of the whole block.
+It uses 4 threads, a core utilization of 45%, a placement density of 0.60
+and a 2 um halo around every macro. The platform's power grid ties the M4
+rails of each macro to the M5 stripes. The part's ports take the input and
+output delays of the constraints (780 ps maximum, 130 ps minimum) against
+the 2.60 ns clock on `clk_i`. In the block each part sits behind its unit's
+clock gate and next to other parts, so a run sees neither the gate's
+insertion delay nor the real delays of its neighbours. Every part is
+instantiated in its unit with its default parameters, so no part needs
+parameters of its own. The logic in the unit tops (clock gates, FIFOs and
+registers between submodules) and in `tcn_hdr_top` belongs to no part.
+
+The constraints make `rst_ni` a false path only when `RESET_UNTIMED` is 1,
+which `make synth` sets because the reset net has no buffer tree before
+placement. In a layout run the reset net is buffered after placement, and
+its recovery and removal checks are timed with the other setup and hold
+checks.
+
+After the flow, `syn/pnr_report.tcl` loads the final database with its
+extracted parasitics and writes `pnr.rpt`, and `syn/pnr_table.py` reads it
+with the router's log and the run's time. A part fails when a report or
+figure is missing or does not parse, when the worst setup or hold slack at
+the WC or BC corner is below 0 ps (the reset port's recovery and removal
+checks are also reported on their own), when detailed routing leaves a DRC
+violation, when a macro is unplaced, or when `check_power_grid` finds an
+instance cut off from VDD or VSS. Power is the total at the WC corner with
+the tool's default activity, for comparing parts only.
+
+### Parts
+
+Synthesized alone by the flow, `tcn_job_ctrl` has 88,689 cells and
+`tcn_tile_fetch` 76,110. The other units hold 8,416 to 15,184 flops and
+clock gates each and were split without synthesizing them whole. Cells are
+standard cells after the flow's synthesis of the part alone, and slack is
+the part's worst setup endpoint in `make synth` of the whole block.
+`tcn_merge_weight` and `tcn_dn_filter` have one instance per lane, and one
+run covers both. The parts hold all 222 macros of the block.
+
+| Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
+|---|---|---|---|---|---|
+| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | not run yet |
+| tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | not run yet |
+| tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | not run yet |
+| tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
+| tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 895 | not run yet |
+| tcn_me_reader | tcn_motion_est | 31,903 | 8 | 907 | not run yet |
+| tcn_merge_drain | tcn_merge | 35,794 | 2 | 921 | not run yet |
+| tcn_dn_window | tcn_denoise | 29,819 | 0 | 927 | not run yet |
+| tcn_dn_filter | tcn_denoise | 10,058 | 0 | 928 | not run yet |
+| tcn_ingress_pyramid | tcn_ingress | 34,275 | 27 | 934 | not run yet |
+| tcn_job_queue | tcn_job_ctrl | 76,189 | 0 | 946 | over the limit, not run |
+| tcn_me_search | tcn_motion_est | 69,081 | 10 | 984 | over the limit, not run |
+| tcn_fetch_sched | tcn_tile_fetch | 10,859 | 0 | 993 | passed |
+| tcn_fetch_window | tcn_tile_fetch | 54,525 | 36 | 993 | over the limit, not run |
+| tcn_me_sched | tcn_motion_est | 8,935 | 24 | 1,005 | not run yet |
+| tcn_ingress_defect | tcn_ingress | 16,296 | 14 | 1,006 | not run yet |
+| tcn_out_rect | tcn_out_write | 10,192 | 3 | 1,023 | not run yet |
+| tcn_out_curve | tcn_out_write | 69,399 | 0 | 1,028 | over the limit, not run |
+| tcn_ingress_pack | tcn_ingress | 5,927 | 3 | 1,074 | not run yet |
+| tcn_job_regs | tcn_job_ctrl | 12,958 | 0 | 1,137 | not run yet |
+| tcn_out_axi_wr | tcn_out_write | 11,061 | 3 | 1,238 | not run yet |
+| tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,242 | not run yet |
+| tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,263 | not run yet |
+| tcn_merge_window | tcn_merge | 24,105 | 24 | 1,283 | not run yet |
+| tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,307 | not run yet |
+| tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,660 | not run yet |
+| tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | not run yet |
+| tcn_dn_store | tcn_denoise | 12,771 | 48 | 1,766 | not run yet |
+| tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | not run yet |
+
+### Results
+
+`make pnr-report` gives the rows below. Slack is in picoseconds, worst over
+every endpoint including the reset's recovery and removal checks. Area
+counts standard cells and macros, and utilization is that area over the
+core. Time is the wall time of the flow on the shared machine, and memory
+the peak of its largest step.
+
+| Part | Cells | Macros | Area (um2) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Power (mW) | Time (h:mm) | Memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| tcn_fetch_sched | 11,209 | 0 | 1,533 | 47.2% | 656.4 | 864.9 | 22.9 | 40.7 | 0 | 4.29 | 1:02 | 4.2 |
