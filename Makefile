@@ -83,3 +83,6 @@ include syn/synth.mk
 
 # activity-based power of the synthesized netlist, outside CI
 include syn/power.mk
+
+# gate-level simulation of the synthesized netlist, outside CI
+include dv/gls/gls.mk
