@@ -7,6 +7,17 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
 GLS_TIME = /usr/bin/time -v
 
+# random to load the flops without a reset with random values before reset, x to leave them unknown
+GLS_START ?= random
+GLS_SEED ?= $(SEED)
+ifeq ($(GLS_START),random)
+GLS_INIT = $(GLS_WORK)/flop_init.sv
+GLS_ROOTS = -s tb_gls -s tcn_gls_flop_init
+else
+GLS_INIT =
+GLS_ROOTS = -s tb_gls
+endif
+
 .PHONY: gls gls-rtl
 
 # wall time and peak memory of one step, from its /usr/bin/time -v report
@@ -17,7 +28,8 @@ gls:
 	@test -n "$(wildcard $(GLS_CELL_DIR)/*RVT*.v)" || { echo "gls: no ASAP7 cell models in $(GLS_CELL_DIR)"; exit 1; }
 	rm -rf $(GLS_WORK)/case && mkdir -p $(GLS_WORK)/case
 	$(PYTHON) dv/model/gen_case.py $(GLS_CASE) $(GLS_WORK)/case
-	$(GLS_TIME) -o $(GLS_WORK)/compile.time $(IVERILOG) -g2012 -s tb_gls -o $(GLS_WORK)/tb_gls.vvp -f dv/gls/tb.f -f dv/gls/macros.f $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_WORK)/compile.log 2>&1 || (tail -30 $(GLS_WORK)/compile.log; exit 1)
+	$(if $(GLS_INIT),$(PYTHON) dv/gls/flop_init.py --seed $(GLS_SEED) $(GLS_NETLIST) $(GLS_INIT))
+	$(GLS_TIME) -o $(GLS_WORK)/compile.time $(IVERILOG) -g2012 $(GLS_ROOTS) -o $(GLS_WORK)/tb_gls.vvp -f dv/gls/tb.f -f dv/gls/macros.f $(GLS_INIT) $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_WORK)/compile.log 2>&1 || (tail -30 $(GLS_WORK)/compile.log; exit 1)
 	@$(call gls_usage,compile)
 	$(GLS_TIME) -o $(GLS_WORK)/sim.time $(VVP) -n $(GLS_WORK)/tb_gls.vvp +case=$(GLS_WORK)/case > $(GLS_WORK)/sim.log 2>&1 || (tail -30 $(GLS_WORK)/sim.log; exit 1)
 	@$(call gls_usage,sim)

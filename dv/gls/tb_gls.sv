@@ -7,7 +7,8 @@ module tb_gls;
   localparam int ApbMaxWait = 1000;
   localparam int MaxReported = 20;
   localparam int MaxDumps = 8;
-  localparam int ProgressCycles = 2000;
+  localparam int ProgressCycles = 1000;
+  localparam int InitTime = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -209,6 +210,7 @@ module tb_gls;
 
   // called by the macro models
   function automatic void macro_unknown(string message);
+    if ($time < InitTime) return;
     if (macro_unknowns < MaxReported)
       $display("tb: unknown macro control at cycle %0d: %s", cycle, message);
     macro_unknowns++;
@@ -536,7 +538,10 @@ module tb_gls;
       end else if (unknown_outputs != 0) begin
         finish_case();
       end
-      if (cycle % ProgressCycles == 0) $display("tb: cycle %0d", cycle);
+      if (cycle % ProgressCycles == 0) begin
+        $display("tb: cycle %0d", cycle);
+        $fflush();
+      end
     end
   end
 
@@ -544,9 +549,9 @@ module tb_gls;
     int fd;
     int problems;
 
-    // reset falls after time zero, so that every asynchronous reset sees an edge
+    // reset falls after the flops without a reset have been loaded, when that is done
     u_host.idle();
-    #1;
+    #(InitTime);
     rst_n = 1'b0;
     in_reset = 1'b1;
 
