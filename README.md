@@ -82,6 +82,7 @@ make coverage # line and branch coverage of the RTL, and the test plan's cover p
 make mutants # deliberate one-line faults against the tests that should catch them
 make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 make power   # power of the synthesized netlist from simulated activity, outside CI
+make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
@@ -180,3 +181,37 @@ share. Every macro row has its own clock gate, because the liberty files
 charge each clock edge whatever the enables. Energy per merged frame is the
 active power, dynamic and leakage, times the mean job window, and the
 3840x2160 figure scales it by the pixel count.
+
+## Gate-level simulation
+
+`make gls` simulates the netlist of the last `make synth` in Icarus Verilog,
+a four-state simulator, with the platform's RVT standard-cell models and the
+testbench's own models of the RAM macros. `GLS_NETLIST` selects another
+netlist, and the target fails when the netlist is missing. The testbench
+plays `dv/gls/gls_merge.json` from the reference model: a 64x64 two-frame
+video job at gains 1 and 2 with a clipped highlight and statistics on,
+without alignment, which takes 7,673 cycles on the RTL. It requires every
+valid, ready and `irq_o` output to be known in every cycle after reset,
+and the memory image and output image to match the model bit for bit
+([verification](dv/README.rst) lists its checks). `make gls-rtl` runs the
+same testbench and case on the RTL in Verilator in about a minute.
+
+Flops without a reset start at random values, as in silicon, and flops with
+a reset and the macro contents start unknown. `GLS_START=x` starts every
+flop unknown. The run takes one core.
+
+| Start | Compile | Simulation | Result |
+|---|---|---|---|
+| Random in flops without a reset | 1 min 14 s, 6.5 GB | 32 min 55 s, 2.3 GB, to cycle 5,599 | Fails. Handshakes known to the end, all reads as on the RTL, first output row written with one wrong byte, then unknown pixel data |
+| Unknown in every flop | 1 min 18 s, 6.2 GB | 4 min 55 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
+
+The unknown address bit is gate-level pessimism. Bit 23 of the fetch
+scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
+it also reads its old value on paths that cancel, so an unknown old value
+survives a load that a 0 or a 1 would not. The motion estimator's reader
+also enables the read of its kept-beats RAM from `load_q.reuse`, which is
+never loaded in a job without alignment, so that read enable is unknown.
+
+CI does not run `make gls`. It needs the netlist of `make synth`, which is
+outside CI, and at about 2.8 simulated cycles per second the job would take
+at least 45 minutes, twice the time of the whole CI run.
