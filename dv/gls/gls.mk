@@ -29,7 +29,8 @@ gls:
 	rm -rf $(GLS_WORK)/case && mkdir -p $(GLS_WORK)/case
 	$(PYTHON) dv/model/gen_case.py $(GLS_CASE) $(GLS_WORK)/case
 	$(if $(GLS_INIT),$(PYTHON) dv/gls/flop_init.py --seed $(GLS_SEED) $(GLS_NETLIST) $(GLS_INIT))
-	$(GLS_TIME) -o $(GLS_WORK)/compile.time $(IVERILOG) -g2012 $(GLS_ROOTS) -o $(GLS_WORK)/tb_gls.vvp -f dv/gls/tb.f -f dv/gls/macros.f $(GLS_INIT) $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_WORK)/compile.log 2>&1 || (tail -30 $(GLS_WORK)/compile.log; exit 1)
+	$(PYTHON) dv/gls/flop_delay.py $(GLS_NETLIST) $(GLS_WORK)/netlist.v
+	$(GLS_TIME) -o $(GLS_WORK)/compile.time $(IVERILOG) -g2012 $(GLS_ROOTS) -o $(GLS_WORK)/tb_gls.vvp -f dv/gls/tb.f -f dv/gls/macros.f $(GLS_INIT) $(GLS_WORK)/netlist.v $(GLS_CELLS) > $(GLS_WORK)/compile.log 2>&1 || (tail -30 $(GLS_WORK)/compile.log; exit 1)
 	@$(call gls_usage,compile)
 	$(GLS_TIME) -o $(GLS_WORK)/sim.time $(VVP) -n $(GLS_WORK)/tb_gls.vvp +case=$(GLS_WORK)/case > $(GLS_WORK)/sim.log 2>&1 || (tail -30 $(GLS_WORK)/sim.log; exit 1)
 	@$(call gls_usage,sim)
