@@ -194,16 +194,22 @@ without alignment, which takes 7,673 cycles on the RTL. It requires every
 valid, ready and `irq_o` output to be known in every cycle after reset,
 and the memory image and output image to match the model bit for bit
 ([verification](dv/README.rst) lists its checks). `make gls-rtl` runs the
-same testbench and case on the RTL in Verilator in about a minute.
+same testbench and case on the RTL in Verilator, where it passes in about a
+minute.
 
 Flops without a reset start at random values, as in silicon, and flops with
 a reset and the macro contents start unknown. `GLS_START=x` starts every
-flop unknown. The run takes one core.
+flop unknown. The run takes one core. Figures are for the netlist of
+597,265 cells.
 
 | Start | Compile | Simulation | Result |
 |---|---|---|---|
-| Random in flops without a reset | 1 min 14 s, 6.5 GB | 32 min 55 s, 2.3 GB, to cycle 5,599 | Fails. Handshakes known to the end, all reads as on the RTL, first output row written with one wrong byte, then unknown pixel data |
-| Unknown in every flop | 1 min 18 s, 6.2 GB | 4 min 55 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
+| Random in flops without a reset | 1 min 21 s, 6.5 GB | 7 min 3 s, 2.3 GB, to cycle 5,599 | Fails. Handshakes known to the end and every read as on the RTL, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
+| Unknown in every flop | 1 min 32 s, 6.4 GB | 5 min 38 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
+
+The cause of the wrong and unknown output pixels has not been found. It is
+not a race between gated clocks, because the result stays the same with the
+flop outputs delayed.
 
 The unknown address bit is gate-level pessimism. Bit 23 of the fetch
 scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
@@ -212,6 +218,6 @@ survives a load that a 0 or a 1 would not. The motion estimator's reader
 also enables the read of its kept-beats RAM from `load_q.reuse`, which is
 never loaded in a job without alignment, so that read enable is unknown.
 
-CI does not run `make gls`. It needs the netlist of `make synth`, which is
-outside CI, and at about 2.8 simulated cycles per second the job would take
-at least 45 minutes, twice the time of the whole CI run.
+CI does not run `make gls`, because it needs the netlist of `make synth`,
+which runs outside CI. The whole job should take about 12 minutes with
+compilation, judging by the rate of the failing run.
