@@ -207,9 +207,12 @@ flop unknown. The run takes one core. Figures are for the netlist of
 | Random in flops without a reset | 1 min 21 s, 6.5 GB | 7 min 3 s, 2.3 GB, to cycle 5,599 | Fails. Handshakes known to the end and every read as on the RTL, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
 | Unknown in every flop | 1 min 32 s, 6.4 GB | 5 min 38 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
 
-The cause of the wrong and unknown output pixels has not been found. It is
-not a race between gated clocks, because the result stays the same with the
-flop outputs delayed.
+The cause of the wrong and unknown output pixels has not been found. The
+unknown data comes from the read data of the write master's data buffer
+(`u_out_write.u_axi_wr.u_buffer`, one `fakeregfile_64x64`), so either the
+buffer is read where it was not written with known data, or its macro model
+does not behave as the macro. It is not a race between gated clocks,
+because the result stays the same with the flop outputs delayed.
 
 The unknown address bit is gate-level pessimism. Bit 23 of the fetch
 scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
