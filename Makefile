@@ -86,3 +86,6 @@ include syn/power.mk
 
 # layout of the block in parts, outside CI
 include syn/pnr.mk
+
+# gate-level simulation of the synthesized netlist, outside CI
+include dv/gls/gls.mk

@@ -84,6 +84,7 @@ make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 make power   # power of the synthesized netlist from simulated activity, outside CI
 make pnr PART=tcn_merge_accum  # layout of one part, outside CI
 make pnr-report  # one row for every layout part run so far
+make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
@@ -325,3 +326,46 @@ the peak of its largest step.
 | Part | Cells | Macros | Area (um2) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Power (mW) | Time (h:mm) | Memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | tcn_fetch_sched | 11,209 | 0 | 1,533 | 47.2% | 656.4 | 864.9 | 22.9 | 40.7 | 0 | 4.29 | 1:02 | 4.2 |
+
+## Gate-level simulation
+
+`make gls` simulates the netlist of the last `make synth` in Icarus Verilog,
+a four-state simulator, with the platform's RVT standard-cell models and the
+testbench's own models of the RAM macros. `GLS_NETLIST` selects another
+netlist, and the target fails when the netlist is missing. The testbench
+plays `dv/gls/gls_merge.json` from the reference model: a 64x64 two-frame
+video job at gains 1 and 2 with a clipped highlight and statistics on,
+without alignment, which takes 7,673 cycles on the RTL. It requires every
+valid, ready and `irq_o` output to be known in every cycle after reset,
+and the memory image and output image to match the model bit for bit
+([verification](dv/README.rst) lists its checks). `make gls-rtl` runs the
+same testbench and case on the RTL in Verilator, where it passes in about a
+minute.
+
+Flops without a reset start at random values, as in silicon, and flops with
+a reset and the macro contents start unknown. `GLS_START=x` starts every
+flop unknown. The run takes one core. Figures are for the netlist of
+597,265 cells.
+
+| Start | Compile | Simulation | Result |
+|---|---|---|---|
+| Random in flops without a reset | 1 min 21 s, 6.5 GB | 7 min 3 s, 2.3 GB, to cycle 5,599 | Fails. Handshakes known to the end and every read as on the RTL, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
+| Unknown in every flop | 1 min 32 s, 6.4 GB | 5 min 38 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
+
+The cause of the wrong and unknown output pixels has not been found. The
+unknown data comes from the read data of the write master's data buffer
+(`u_out_write.u_axi_wr.u_buffer`, one `fakeregfile_64x64`), so either the
+buffer is read where it was not written with known data, or its macro model
+does not behave as the macro. It is not a race between gated clocks,
+because the result stays the same with the flop outputs delayed.
+
+The unknown address bit is gate-level pessimism. Bit 23 of the fetch
+scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
+it also reads its old value on paths that cancel, so an unknown old value
+survives a load that a 0 or a 1 would not. The motion estimator's reader
+also enables the read of its kept-beats RAM from `load_q.reuse`, which is
+never loaded in a job without alignment, so that read enable is unknown.
+
+CI does not run `make gls`, because it needs the netlist of `make synth`,
+which runs outside CI. The whole job should take about 12 minutes with
+compilation, judging by the rate of the failing run.
