@@ -1,6 +1,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Synthesis leaves nets of high fanout unbuffered, such as a write lane that reaches every
+# bit of its lane in several register files. They are buffered here to the library's slew
+# and capacitance limits, as the layout flow does after placement, so that the report shows
+# logic depth rather than missing buffers. The netlist on disk is not changed.
+repair_design
+
 set corner WC
 set timing_file $::env(WORK_HOME)/timing.rpt
 set area_file $::env(WORK_HOME)/area.rpt
