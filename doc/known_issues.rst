@@ -16,15 +16,18 @@ Features not complete
    * - Layout
      - ``make pnr`` lays the block out in 29 parts, the submodules of the
        seven units, because every unit is above the 35,000 cells that one
-       run may take on the build machine. Only ``tcn_fetch_sched`` has been
-       run to the end. It meets setup and hold at both corners with no DRC
-       violation, and its figures are in the layout section of the README.
-       ``tcn_merge_accum`` was being routed when this was written, and the
-       other 27 parts have not been run. Four of them are above the limit
-       and cannot be split further at the module level: ``tcn_job_queue``
-       (76,189 cells), ``tcn_out_curve`` (69,399), ``tcn_me_search``
-       (69,081) and ``tcn_fetch_window`` (54,525). They need a run alone
-       on the machine. Each part is timed against the port budget of the
+       run may take on the build machine. Two parts have been run to the
+       end, ``tcn_fetch_sched`` and ``tcn_merge_accum`` with its 16
+       macros. Both meet setup and hold at the WC and BC corners with no
+       DRC violation (worst setup slack 597 ps, worst hold slack 13 ps),
+       and their figures are in the layout section of the README.
+       ``tcn_ingress_stream``, the part with the least slack before
+       placement, was being laid out when this was written, and the other
+       26 parts have not been run. Four of them are above the limit:
+       ``tcn_job_queue`` (76,189 cells), ``tcn_out_curve`` (69,399),
+       ``tcn_me_search`` (69,081) and ``tcn_fetch_window`` (54,525). They
+       need a run alone on the machine or a split one level further down.
+       Each part is timed against the port budget of the
        constraints, not against its neighbours, and the logic of the unit
        tops and of ``tcn_hdr_top`` is in no part, so no layout of the
        whole block exists. The synthesized netlist has not been simulated.

@@ -196,7 +196,9 @@ prints one row for each part run so far.
 A run takes the configuration and constraints of `make synth` with the part
 as the top (`PART` sets `DESIGN_NAME`) and the file list of the whole block.
 It uses 4 threads, a core utilization of 45%, a placement density of 0.60
-and a 2 um halo around every macro. The platform's power grid ties the M4
+and a 2 um halo around every macro. Parts with many ports for their logic
+take a lower utilization from `syn/config.mk`, because pin placement needs
+about 0.1 um of die edge per port. The platform's power grid ties the M4
 rails of each macro to the M5 stripes. The part's ports take the input and
 output delays of the constraints (780 ps maximum, 130 ps minimum) against
 the 2.60 ns clock on `clk_i`. In the block each part sits behind its unit's
@@ -235,7 +237,7 @@ run covers both. The parts hold all 222 macros of the block.
 | Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
 | tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | not run yet |
-| tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | not run yet |
+| tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | passed |
 | tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | not run yet |
 | tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
 | tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 895 | not run yet |
@@ -274,4 +276,12 @@ the peak of its largest step.
 
 | Part | Cells | Macros | Area (um2) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Power (mW) | Time (h:mm) | Memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
+| tcn_merge_accum | 9,596 | 16 | 5,620 | 46.7% | 597.4 | 1,230.2 | 13.1 | 21.2 | 0 | 6.12 | 0:57 | 5.0 |
 | tcn_fetch_sched | 11,209 | 0 | 1,533 | 47.2% | 656.4 | 864.9 | 22.9 | 40.7 | 0 | 4.29 | 1:02 | 4.2 |
+
+`tcn_fetch_sched` was run first, before the slack of the whole block was
+known, and the other parts follow `PNR_PARTS`. The first run of
+`tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
+sized for 45%, and its second run, at 4%, was in progress when this table
+was written. The parts marked "not run yet" have not been run for lack of
+time, and the four above the limit need the machine to themselves.
