@@ -236,7 +236,7 @@ run covers both. The parts hold all 222 macros of the block.
 
 | Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
-| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | not run yet |
+| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | running (second run) |
 | tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | passed |
 | tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | not run yet |
 | tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
