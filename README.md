@@ -203,9 +203,9 @@ rails of each macro to the M5 stripes. The part's ports take the input and
 output delays of the constraints (780 ps maximum, 130 ps minimum) against
 the 2.60 ns clock on `clk_i`. In the block each part sits behind its unit's
 clock gate and next to other parts, so a run sees neither the gate's
-insertion delay nor the real delays of its neighbours. Every part is
-instantiated in its unit with its default parameters, so no part needs
-parameters of its own. The logic in the unit tops (clock gates, FIFOs and
+insertion delay nor the real delays of its neighbours. Every part has its
+default parameters in the block (`tcn_out_axi_wr` is given values equal to
+its defaults), so no part needs parameters of its own. The logic in the unit tops (clock gates, FIFOs and
 registers between submodules) and in `tcn_hdr_top` belongs to no part.
 
 The constraints make `rst_ni` a false path only when `RESET_UNTIMED` is 1,
@@ -218,8 +218,8 @@ After the flow, `syn/pnr_report.tcl` loads the final database with its
 extracted parasitics and writes `pnr.rpt`, and `syn/pnr_table.py` reads it
 with the router's log and the run's time. A part fails when a report or
 figure is missing or does not parse, when the worst setup or hold slack at
-the WC or BC corner is below 0 ps (the reset port's recovery and removal
-checks are also reported on their own), when detailed routing leaves a DRC
+the WC or BC corner is below 0 ps, in the reset port's recovery and
+removal checks as well as overall, when detailed routing leaves a DRC
 violation, when a macro is unplaced, or when `check_power_grid` finds an
 instance cut off from VDD or VSS. Power is the total at the WC corner with
 the tool's default activity, for comparing parts only.
