@@ -16,14 +16,15 @@ Features not complete
    * - Layout
      - ``make pnr`` lays the block out in 29 parts, the submodules of the
        seven units, because every unit is above the 35,000 cells that one
-       run may take on the build machine. Two parts have been run to the
-       end, ``tcn_fetch_sched`` and ``tcn_merge_accum`` with its 16
-       macros. Both meet setup and hold at the WC and BC corners with no
-       DRC violation (worst setup slack 597 ps, worst hold slack 13 ps),
-       and their figures are in the layout section of the README.
-       ``tcn_ingress_stream``, the part with the least slack before
-       placement, was being laid out when this was written, and the other
-       26 parts have not been run. Four of them are above the limit:
+       run may take on the build machine. Three parts have been run to the
+       end: ``tcn_ingress_stream``, the part with the least slack before
+       placement, ``tcn_merge_accum`` with its 16 macros, and
+       ``tcn_fetch_sched``. All three meet setup and hold at the WC and BC
+       corners with no DRC violation (worst setup slack 91 ps in
+       ``tcn_ingress_stream``, worst hold slack 13 ps), and their figures
+       are in the layout section of the README. ``tcn_fetch_axi_rd`` was
+       being laid out when this was written, and the other 25 parts have
+       not been run. Four of them are above the limit:
        ``tcn_job_queue`` (76,189 cells), ``tcn_out_curve`` (69,399),
        ``tcn_me_search`` (69,081) and ``tcn_fetch_window`` (54,525). They
        need a run alone on the machine or a split one level further down.

@@ -236,9 +236,9 @@ run covers both. The parts hold all 222 macros of the block.
 
 | Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
-| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | running (second run) |
+| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | passed |
 | tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | passed |
-| tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | not run yet |
+| tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | running |
 | tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
 | tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 895 | not run yet |
 | tcn_me_reader | tcn_motion_est | 31,903 | 8 | 907 | not run yet |
@@ -276,12 +276,14 @@ the peak of its largest step.
 
 | Part | Cells | Macros | Area (um2) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Power (mW) | Time (h:mm) | Memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
+| tcn_ingress_stream | 3,115 | 0 | 328 | 4.5% | 91.2 | 608.1 | 35.9 | 39.4 | 0 | 0.22 | 0:18 | 4.7 |
 | tcn_merge_accum | 9,596 | 16 | 5,620 | 46.7% | 597.4 | 1,230.2 | 13.1 | 21.2 | 0 | 6.12 | 0:57 | 5.0 |
 | tcn_fetch_sched | 11,209 | 0 | 1,533 | 47.2% | 656.4 | 864.9 | 22.9 | 40.7 | 0 | 4.29 | 1:02 | 4.2 |
 
 `tcn_fetch_sched` was run first, before the slack of the whole block was
 known, and the other parts follow `PNR_PARTS`. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
-sized for 45%, and its second run, at 4%, was in progress when this table
-was written. The parts marked "not run yet" have not been run for lack of
-time, and the four above the limit need the machine to themselves.
+sized for 45%, and its second run at 4% passed. `tcn_fetch_axi_rd` was
+being laid out when this table was written. The parts marked "not run yet"
+have not been run for lack of time, and the four above the limit need the
+machine to themselves.
