@@ -22,16 +22,26 @@ Features not complete
        ``tcn_fetch_sched``. All three meet setup and hold at the WC and BC
        corners with no DRC violation (worst setup slack 91 ps in
        ``tcn_ingress_stream``, worst hold slack 13 ps), and their figures
-       are in the layout section of the README. ``tcn_fetch_axi_rd`` was
-       being laid out when this was written, and the other 25 parts have
-       not been run. Four of them are above the limit:
+       are in the layout section of the README. The other 26 parts have
+       not been laid out. Four of them are above the limit:
        ``tcn_job_queue`` (76,189 cells), ``tcn_out_curve`` (69,399),
        ``tcn_me_search`` (69,081) and ``tcn_fetch_window`` (54,525). They
        need a run alone on the machine or a split one level further down.
-       Each part is timed against the port budget of the
-       constraints, not against its neighbours, and the logic of the unit
-       tops and of ``tcn_hdr_top`` is in no part, so no layout of the
-       whole block exists. The synthesized netlist has not been simulated.
+       Each part is timed against the port budget of the constraints, not
+       against its neighbours, and the logic of the unit tops and of
+       ``tcn_hdr_top`` is in no part, so no layout of the whole block
+       exists.
+   * - Gate-level simulation
+     - ``make gls`` runs the synthesized netlist of the whole block in
+       Icarus Verilog, but its two-frame case does not pass. With random
+       values in the flops without a reset, every handshake output stays
+       known and every read matches the RTL run, but the first output rows
+       of the merge carry a wrong byte and unknown pixels, whose unknown
+       data comes from the write master's data buffer. The cause, a design
+       fault or a fault of the testbench's macro model, has not been found.
+       With every flop unknown, gate-level pessimism puts an unknown bit in
+       the first read address of the merge (bit 23 of the fetch
+       scheduler's ``row_addr_q``, which has no reset).
 
 Targets missed or not measured
 ------------------------------
@@ -44,14 +54,17 @@ Targets missed or not measured
      - State
    * - Timing at 2.60 ns on ASAP7
      - Met by the whole block only before placement. ``make synth`` gives
-       a worst setup slack of 321 ps at the slow corner with ideal clocks,
-       no buffering and data pins only, because resets are unbuffered at
-       that stage. Hold is not checked there. Two earlier runs failed, by
-       252 ps in ingress and the merge and then by 4,224 ps in the
-       denoiser, and those paths were rebuilt. After routing, with
-       propagated clocks and extracted parasitics, setup and hold are met
-       at both corners by the layout parts run so far (see Layout above)
-       and not measured for the others.
+       a worst setup slack of 322 ps at the slow corner with ideal clocks,
+       no wires and data pins only, after ``repair_design`` has buffered
+       the nets above the library's slew and capacitance limits. Without
+       that buffering the write lanes of the packed register files, each
+       driven by one flop into up to 96 mask pins, fail by up to 1,751 ps.
+       The reset is left out of that timing and driven by an ideal edge,
+       because it has no buffer tree before placement. Hold is not checked
+       there. After routing, with propagated clocks and extracted
+       parasitics, setup and hold are met at both corners by the three
+       layout parts run so far (see Layout above) and not measured for the
+       others.
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so
@@ -124,18 +137,14 @@ Weaknesses
    * - Weakness
      - Detail
    * - Macro count
-     - The elaborated synthesis build holds 203 RAM macros, where tens
-       were planned. They were counted by type under each unit after Yosys
-       read it with read_slang and flattened it. The fetcher has 40 (its
-       row store 36, its reorder buffer 4), the merge 42, the estimator 42,
-       ingress 39, the denoiser 34 (the row carry 22, the line, column and
-       threshold buffers 12) and the writer 6. Apart from the estimator's
-       vector stores, every register-file array uses more than half of
+     - ``make synth`` places 193 RAM macros, where tens were planned: the
+       fetcher 40 (its row store 36, its reorder buffer 4), the merge 42,
+       the estimator 32, ingress 39, the denoiser 34 (the row carry 22, the
+       line, column and threshold buffers 12) and the writer 6. Apart from
+       the packed ones, every register-file array uses more than half of
        each macro word, so write lanes would not shrink it further. The
        ingress defect line buffers are 14 one-port macros whose 24-bit
-       words use 24 of 39 bits, and they are not packed. ``make synth``
-       placed 222 macros before the pyramid accumulators and the row carry
-       were packed.
+       words use 24 of 39 bits, and they are not packed.
    * - Coarse search
      - A G2 block searches +/-2 around the vectors of its own G3 block and of
        the nearest G3 blocks across its column and row. When all of them lock
@@ -183,8 +192,8 @@ Weaknesses
    * - Register-file read during a write
      - A 1R1W read of the word written in the same cycle fails a test
        through the simulation model, and is proved absent only for the RAMs
-       of the two bus masters and the rectangle writer, within their proof
-       depths. Elsewhere a collision in a state that no test reaches is not
+       of the two bus masters and the write master's beat buffer (in every
+       reachable state) and of the rectangle writer (within 16 cycles). Elsewhere a collision in a state that no test reaches is not
        seen. The macros' result in that case is not modelled. The one-port
        model's check for unknown controls cannot fire under Verilator,
        which has no X.
@@ -195,17 +204,6 @@ Weaknesses
        5.5 dB and a bias under 0.1 DN with the pedestal at 200, and 5.6 dB
        and the same bias with the pedestal at 0, so the scene cannot show
        the fault of clamping at black.
-   * - Gated clock activity in ``make power``
-     - The power figures in Tacna-HDR (sections Measured results and
-       Power) come from a run made before the clock-gate outputs were
-       annotated from the simulated enables. OpenSTA caps the activity of a
-       pin at one transition per slew, and in that run the unbuffered gated
-       clock nets, with slews above 20 ns, were held far below the
-       simulation. The pyramid builder's gated clock got 4.5e7 transitions
-       per second in the job windows against 3.7e8 from the simulation. The
-       active dynamic power (10.18 mW) and the energy per frame given there
-       are lower bounds for every gated unit, and the idle gap ratio
-       (2.22%) is an upper bound, until ``make power`` is run again.
    * - Pyramid context stall
      - The pyramid builder stalls its input when both frame-context slots
        are busy. ``stall_pyramid_narrow`` aims at that state. A probe in

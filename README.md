@@ -113,37 +113,41 @@ bit-exact against the reference model.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL lines covered | >= 90% | 97.5% | `make coverage` |
-| RTL branches covered | >= 90% | 97.6% | `make coverage` |
+| RTL lines covered | >= 90% | 97.6% | `make coverage` |
+| RTL branches covered | >= 90% | 97.5% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement | >= 0 ps | 321 ps | `make synth` |
-| Idle gap over active dynamic power | <= 10% | 2.22% | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 10.18 mW (0.23 mW in the gap), a lower bound, see known issues | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 1.79 uJ (0.46 uJ dynamic) | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 1.81 mJ (0.46 mJ dynamic) | `make power` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 322 ps | `make synth` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 3 parts run of 29, worst setup 91 ps, worst hold 13 ps | `make pnr` |
+| Idle gap over active dynamic power | <= 10% | 0.45% | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 25.98 mW (0.118 mW in the gap) | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 2.32 uJ (1.16 uJ dynamic) | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.35 mJ (1.17 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
-clocks. The known issues list what is short of its target.
+clocks. `make synth` times the netlist after `repair_design` has buffered
+the nets above the library's slew and capacitance limits, as the layout flow
+does after placement, and leaves the reset out with an ideal edge. The known
+issues list what is short of its target.
 
 ## Size
 
-`make synth` gives 597,043 standard cells, 78,738 of them flops and
-clock-gate cells, and 222 RAM macros. The flat netlist keeps the unit in the
-names of flops and macros only, so logic cells are counted for the whole
-block.
+`make synth` gives 589,471 standard cells after buffering, 75,504 of them
+flops, 222 clock-gate cells and 193 RAM macros. The flat netlist keeps the
+unit in the names of flops and macros only, so logic cells are counted for
+the whole block.
 
-| Unit | Flops and clock gates | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
+| Unit | Flops | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
 |---|---|---|---|---|---|
-| tcn_ingress | 9,092 | 14 | 18 | 12 | 0 |
+| tcn_ingress | 8,390 | 14 | 13 | 12 | 0 |
 | tcn_job_ctrl | 14,245 | 0 | 0 | 0 | 0 |
-| tcn_tile_fetch | 6,438 | 0 | 40 | 0 | 0 |
-| tcn_motion_est | 13,486 | 0 | 32 | 10 | 0 |
-| tcn_merge | 15,184 | 0 | 16 | 24 | 2 |
-| tcn_denoise | 8,416 | 32 | 4 | 8 | 4 |
-| tcn_out_write | 11,864 | 0 | 0 | 3 | 3 |
-| top level | 13 | 0 | 0 | 0 | 0 |
-| total | 78,738 | 46 | 110 | 57 | 9 |
+| tcn_tile_fetch | 6,180 | 0 | 40 | 0 | 0 |
+| tcn_motion_est | 13,230 | 0 | 22 | 10 | 0 |
+| tcn_merge | 13,833 | 0 | 16 | 24 | 2 |
+| tcn_denoise | 8,021 | 22 | 4 | 4 | 4 |
+| tcn_out_write | 11,585 | 0 | 0 | 3 | 3 |
+| top level | 20 | 0 | 0 | 0 | 0 |
+| total | 75,504 | 36 | 95 | 53 | 9 |
 
 ## Power
 
@@ -204,35 +208,29 @@ charge each clock edge whatever the enables. Energy per merged frame is the
 active power, dynamic and leakage, times the mean job window, and the
 3840x2160 figure scales it by the pixel count.
 
-The last run of `make power` gave these figures over 68,824 job cycles and
+The last run of `make power` gave these figures over 68,668 job cycles and
 120,000 gap cycles:
 
 | Figure | Job windows | Idle gaps |
 |---|---|---|
-| Dynamic power | 10.18 mW | 0.23 mW |
-| Sequential | 1.72 mW | 0.21 mW |
-| Combinational | 6.73 mW | 0.00 mW |
-| Clock | 0.16 mW | 0.02 mW |
-| RAM macros | 1.58 mW | 0.00 mW |
-| Leakage | 29.86 mW | 29.93 mW |
+| Dynamic power | 25.98 mW | 0.118 mW |
+| Sequential | 8.20 mW | 0.115 mW |
+| Combinational | 6.65 mW | 0.001 mW |
+| Clock | 1.49 mW | 0.002 mW |
+| RAM macros | 9.63 mW | 0.000 mW |
+| Leakage | 26.09 mW | 26.16 mW |
 
 In the gaps every unit gate and the pyramid builder's gate are closed, and
 the power left is that of the logic on the free clock:
 
 | Block | Gap dynamic power |
 |---|---|
-| `u_job_ctrl.u_queue` (queue control) | 0.098 mW |
 | `u_ingress.u_stream` (stream parser) | 0.053 mW |
-| `u_job_ctrl.u_regs` (APB decoder, interrupt) | 0.053 mW |
+| `u_job_ctrl.u_regs` (APB decoder, interrupt) | 0.023 mW |
+| `u_job_ctrl.u_queue` (queue control) | 0.019 mW |
 | `u_ingress` (fork, job completion, frame list) | 0.012 mW |
-| other units (gate hold counters) and glue logic | 0.011 mW |
+| other units (gate hold counters) and glue logic | 0.009 mW |
 | `u_ingress.u_pyramid` | 0.000 mW |
-
-The figures above come from a run made before the clock-gate outputs were
-annotated. In that run the slew cap held the pyramid builder's gated clock
-to 4.5e7 transitions per second in the job windows, where the simulation,
-with the gate open in 48% of the cycles, gives 3.7e8. They understate the
-active power of every gated unit and overstate the gap ratio.
 
 ## Layout
 
