@@ -344,20 +344,31 @@ minute.
 
 Flops without a reset start at random values, as in silicon, and flops with
 a reset and the macro contents start unknown. `GLS_START=x` starts every
-flop unknown. The run takes one core. Figures are for the netlist of
-597,265 cells.
+flop unknown. The run takes one core. Figures are for the netlist of the
+current RTL (589,664 cells), except the unknown start, which was run on an
+earlier netlist of 597,265 cells.
 
 | Start | Compile | Simulation | Result |
 |---|---|---|---|
-| Random in flops without a reset | 1 min 21 s, 6.5 GB | 7 min 3 s, 2.3 GB, to cycle 5,599 | Fails. Handshakes known to the end and every read as on the RTL, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
+| Random in flops without a reset | 1 min 9 s, 6.4 GB | 4 min 59 s, 2.2 GB, to cycle 5,597 | Fails. Handshakes known to the end, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
 | Unknown in every flop | 1 min 32 s, 6.4 GB | 5 min 38 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
 
-The cause of the wrong and unknown output pixels has not been found. The
-unknown data comes from the read data of the write master's data buffer
-(`u_out_write.u_axi_wr.u_buffer`, one `fakeregfile_64x64`), so either the
-buffer is read where it was not written with known data, or its macro model
-does not behave as the macro. It is not a race between gated clocks,
-because the result stays the same with the flop outputs delayed.
+The wrong and unknown output pixels come from a mismatch between the
+netlist and the RTL in the fetch window, not from the testbench or the macro
+models. The window replicates the frame edges in `source_row` and
+`source_column`, which return `coord_t'(y[0])` or `coord_t'(x[0])` for a
+coordinate before the first row or column. A bit-select is unsigned, so
+Icarus and Verilator zero-extend it and window row -1 reads frame row 1. The
+synthesis front end (`read_slang`) sign-extends it, so the netlist reads
+row -1 instead. In the first window of the reference frame the row
+identifier becomes 511, which no store macro holds, so no macro is read
+for that row. In the first window of the second frame it becomes
+row 35, which was never written, and unknown pixels enter
+`u_merge.u_window` from cycle 4,823. The far edges use the same construct.
+The function alone reproduces the fault after `read_slang` and `proc`, and
+`coord_t'({15'd0, y[0]})` is synthesized as simulated. The write master's
+data buffer stores and returns the beats it is given, and those beats
+already carry the wrong and unknown pixels.
 
 The unknown address bit is gate-level pessimism. Bit 23 of the fetch
 scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
@@ -367,5 +378,5 @@ also enables the read of its kept-beats RAM from `load_q.reuse`, which is
 never loaded in a job without alignment, so that read enable is unknown.
 
 CI does not run `make gls`, because it needs the netlist of `make synth`,
-which runs outside CI. The whole job should take about 12 minutes with
+which runs outside CI. The whole job should take about 8 minutes with
 compilation, judging by the rate of the failing run.
