@@ -7,8 +7,8 @@ could show. A second review of the plan added cases 9 to 14, and a review of
 the move of the denoiser and merge stores into RAM macros added cases 15 to
 19. Cases 20 to 22 concern the RAM wrappers themselves, case 23 was found
 by the idle-gap power measurement, and cases 24 and 25 concern the reach of
-the formal proofs, and case 26 concerns the timing constraints of the
-layout runs. Each row gives
+the formal proofs, case 26 concerns the timing constraints of the layout
+runs, and case 27 was found by the gate-level simulation. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -263,3 +263,14 @@ the failing case, its severity, the change made, and the test that covers it.
        after placement and time its recovery and removal checks at both
        corners.
      - ``make pnr`` (reset slack of every part in its report)
+   * - 27
+     - The fetch window replicated the frame edges with ``coord_t'(y[0])``
+       inside a function. Simulation zero-extends the bit, and the
+       synthesis front end sign-extended it, so the netlist read window row
+       -1 from frame row -1 instead of row 1 and merged unknown pixels at
+       the top and left edges.
+     - high
+     - The parity is masked (``y & 1``), which both give as simulated.
+     - ``unit/tile_fetch`` on the fetch window synthesized to generic gates,
+       run once by hand, which the window before the fix fails. ``make gls``
+       on a netlist with the fix has not been run.

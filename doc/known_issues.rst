@@ -33,15 +33,17 @@ Features not complete
        exists.
    * - Gate-level simulation
      - ``make gls`` runs the synthesized netlist of the whole block in
-       Icarus Verilog, but its two-frame case does not pass. With random
-       values in the flops without a reset, every handshake output stays
-       known and every read matches the RTL run, but the first output rows
-       of the merge carry a wrong byte and unknown pixels, whose unknown
-       data comes from the write master's data buffer. The cause, a design
-       fault or a fault of the testbench's macro model, has not been found.
-       With every flop unknown, gate-level pessimism puts an unknown bit in
-       the first read address of the merge (bit 23 of the fetch
-       scheduler's ``row_addr_q``, which has no reset).
+       Icarus Verilog, and its two-frame case has not passed. On the last
+       netlist every handshake output stayed known, but the merge output
+       carried wrong and unknown pixels, because the synthesis front end
+       sign-extended a bit-select of a signed coordinate in the fetch
+       window's edge replication, where simulation zero-extends it. The
+       RTL now masks the parity instead. The fixed fetch window passes its
+       unit testbench after synthesis to generic gates, but no netlist of
+       the whole block with the fix has been built or simulated. With
+       every flop unknown, gate-level pessimism puts an unknown bit in the
+       first read address of the merge (bit 23 of the fetch scheduler's
+       ``row_addr_q``, which has no reset).
 
 Targets missed or not measured
 ------------------------------

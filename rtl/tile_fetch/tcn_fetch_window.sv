@@ -92,12 +92,14 @@ module tcn_fetch_window
   assign cmd_ready_o    = (state_q == StIdle) && pipeline_empty;
   assign data_ready     = !cmd_q.reads || ($signed(drained_i - needed_q) >= 0);
 
+  // the parity is masked rather than taken as y[0], because the synthesis front end sign-extends
+  // a bit of a signed operand and would map row -1 to -1
   function automatic coord_t source_row(coord_t y);
     if (y < 0) begin
-      return coord_t'(y[0]);
+      return y & coord_t'(1);
     end
     if (y >= coord_t'(height_q)) begin
-      return coord_t'(height_q) - 16'sd2 + coord_t'(y[0]);
+      return coord_t'(height_q) - 16'sd2 + (y & coord_t'(1));
     end
     return y;
   endfunction
@@ -195,10 +197,10 @@ module tcn_fetch_window
 
   function automatic coord_t source_column(coord_t x);
     if (x < 0) begin
-      return coord_t'(x[0]);
+      return x & coord_t'(1);
     end
     if (x >= coord_t'(width_q)) begin
-      return coord_t'(width_q) - 16'sd2 + coord_t'(x[0]);
+      return coord_t'(width_q) - 16'sd2 + (x & coord_t'(1));
     end
     return x;
   endfunction

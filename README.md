@@ -353,31 +353,35 @@ minute.
 
 Flops without a reset start at random values, as in silicon, and flops with
 a reset and the macro contents start unknown. `GLS_START=x` starts every
-flop unknown. The run takes one core. Figures are for the netlist of the
-current RTL (589,664 cells), except the unknown start, which was run on an
-earlier netlist of 597,265 cells.
+flop unknown. The run takes one core. The random start was run on the
+netlist of `make synth` before the fix below (589,664 cells), and the
+unknown start on an earlier netlist of 597,265 cells.
 
 | Start | Compile | Simulation | Result |
 |---|---|---|---|
 | Random in flops without a reset | 1 min 9 s, 6.4 GB | 4 min 59 s, 2.2 GB, to cycle 5,597 | Fails. Handshakes known to the end, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
 | Unknown in every flop | 1 min 32 s, 6.4 GB | 5 min 38 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
 
-The wrong and unknown output pixels come from a mismatch between the
-netlist and the RTL in the fetch window, not from the testbench or the macro
-models. The window replicates the frame edges in `source_row` and
-`source_column`, which return `coord_t'(y[0])` or `coord_t'(x[0])` for a
-coordinate before the first row or column. A bit-select is unsigned, so
-Icarus and Verilator zero-extend it and window row -1 reads frame row 1. The
-synthesis front end (`read_slang`) sign-extends it, so the netlist reads
-row -1 instead. In the first window of the reference frame the row
-identifier becomes 511, which no store macro holds, so no macro is read
-for that row. In the first window of the second frame it becomes
-row 35, which was never written, and unknown pixels enter
-`u_merge.u_window` from cycle 4,823. The far edges use the same construct.
-The function alone reproduces the fault after `read_slang` and `proc`, and
-`coord_t'({15'd0, y[0]})` is synthesized as simulated. The write master's
-data buffer stores and returns the beats it is given, and those beats
-already carry the wrong and unknown pixels.
+The wrong and unknown output pixels came from a mismatch between the
+netlist and the RTL in the fetch window. The window replicates the frame
+edges in `source_row` and `source_column`, which returned `coord_t'(y[0])`
+or `coord_t'(x[0])` for a coordinate before the first row or column. A
+bit-select is unsigned, so Icarus and Verilator zero-extend it and window
+row -1 reads frame row 1. Inside a function, the synthesis front end
+(`read_slang`) sign-extends it, so the netlist read row -1 instead. In the
+first window of the second frame the row identifier became 35, which was
+never written, and unknown pixels entered `u_merge.u_window`. The far edges
+used the same construct. The functions now mask the parity (`y & 1`), which
+`read_slang` synthesizes as simulated.
+
+The fix has not been through `make gls`, because that needs a new `make
+synth` of the whole block, about an hour. The fetch window alone, after the
+fix, was synthesized once by hand with Yosys and `read_slang` to generic
+gates (its RAMs kept behavioural) and passed the fetch unit testbench in
+place of its RTL. Synthesized the same way, the window before the fix fails
+that testbench at the first replicated row. The synthesis, timing and power figures above are from
+the RTL before the fix, which differs from the current RTL in these four
+expressions only.
 
 The unknown address bit is gate-level pessimism. Bit 23 of the fetch
 scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
