@@ -16,14 +16,15 @@ Features not complete
    * - Layout
      - ``make pnr`` lays the block out in 29 parts, the submodules of the
        seven units, because every unit is above the 35,000 cells that one
-       run may take on the build machine. Three parts have been run to the
+       run may take on the build machine. Seven parts have been run to the
        end: ``tcn_ingress_stream``, the part with the least slack before
-       placement, ``tcn_merge_accum`` with its 16 macros, and
-       ``tcn_fetch_sched``. All three meet setup and hold at the WC and BC
-       corners with no DRC violation (worst setup slack 91 ps in
-       ``tcn_ingress_stream``, worst hold slack 13 ps), and their figures
-       are in the layout section of the README. The other 26 parts have
-       not been laid out. Four of them are above the limit:
+       placement, ``tcn_merge_accum`` with its 16 macros,
+       ``tcn_fetch_sched``, ``tcn_ingress_wr_arb``, ``tcn_dn_seq``,
+       ``tcn_merge_pass`` and ``tcn_out_stats``. All seven meet setup and
+       hold at the WC and BC corners with no DRC violation (worst setup
+       slack 91 ps in ``tcn_ingress_stream``, worst hold slack 13 ps), and
+       their figures are in the layout section of the README. The other 22
+       parts have not been laid out. Four of them are above the limit:
        ``tcn_job_queue`` (76,189 cells), ``tcn_out_curve`` (69,399),
        ``tcn_me_search`` (69,081) and ``tcn_fetch_window`` (54,525). They
        need a run alone on the machine or a split one level further down.

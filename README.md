@@ -118,7 +118,7 @@ bit-exact against the reference model.
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 322 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 3 parts run of 29, worst setup 91 ps, worst hold 13 ps | `make pnr` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 7 parts run of 29, worst setup 91 ps, worst hold 13 ps | `make pnr` |
 | Idle gap over active dynamic power | <= 10% | 0.45% | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 25.98 mW (0.118 mW in the gap) | `make power` |
 | Energy per merged 128x64 frame, dynamic and leakage | none | 2.32 uJ (1.16 uJ dynamic) | `make power` |
@@ -281,7 +281,9 @@ clock gates each and were split without synthesizing them whole. Cells are
 standard cells after the flow's synthesis of the part alone, and slack is
 the part's worst setup endpoint in `make synth` of the whole block.
 `tcn_merge_weight` and `tcn_dn_filter` have one instance per lane, and one
-run covers both. The parts hold all 222 macros of the block.
+run covers both. The figures of this table come from the RTL before the
+register files were packed, when the block had 222 macros, and the parts
+held all of them.
 
 | Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
@@ -309,11 +311,11 @@ run covers both. The parts hold all 222 macros of the block.
 | tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,242 | not run yet |
 | tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,263 | not run yet |
 | tcn_merge_window | tcn_merge | 24,105 | 24 | 1,283 | not run yet |
-| tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,307 | not run yet |
-| tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,660 | not run yet |
-| tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | not run yet |
+| tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,307 | passed |
+| tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,660 | passed |
+| tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | passed |
 | tcn_dn_store | tcn_denoise | 12,771 | 48 | 1,766 | not run yet |
-| tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | not run yet |
+| tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | passed |
 
 ### Results
 
@@ -328,12 +330,18 @@ the peak of its largest step.
 | tcn_ingress_stream | 3,115 | 0 | 328 | 4.5% | 91.2 | 608.1 | 35.9 | 39.4 | 0 | 0.22 | 0:18 | 4.7 |
 | tcn_merge_accum | 9,596 | 16 | 5,620 | 46.7% | 597.4 | 1,230.2 | 13.1 | 21.2 | 0 | 6.12 | 0:57 | 5.0 |
 | tcn_fetch_sched | 11,209 | 0 | 1,533 | 47.2% | 656.4 | 864.9 | 22.9 | 40.7 | 0 | 4.29 | 1:02 | 4.2 |
+| tcn_ingress_wr_arb | 1,041 | 0 | 85 | 19.8% | 872.6 | 963.2 | 70.3 | 44.5 | 0 | 0.04 | 0:04 | 1.2 |
+| tcn_dn_seq | 1,314 | 0 | 182 | 48.1% | 648.1 | 862.1 | 19.4 | 48.1 | 0 | 0.25 | 0:09 | 2.5 |
+| tcn_merge_pass | 1,915 | 0 | 267 | 54.2% | 655.9 | 863.4 | 14.7 | 49.5 | 0 | 0.37 | 0:12 | 1.6 |
+| tcn_out_stats | 2,599 | 0 | 360 | 48.9% | 572.2 | 816.7 | 23.9 | 51.4 | 0 | 0.54 | 0:10 | 1.6 |
 
 `tcn_fetch_sched` was run first, before the slack of the whole block was
 known, and the other parts follow `PNR_PARTS`. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
-sized for 45%, and its second run at 4% passed. The parts marked "not run
-yet" have not been laid out, and the four above the limit need the machine
+sized for 45%, and its second run at 4% passed. The four smallest parts
+(`tcn_ingress_wr_arb`, `tcn_dn_seq`, `tcn_merge_pass` and `tcn_out_stats`)
+were run with `PNR_CORES=2`. The parts marked "not run yet" have not been
+laid out, and the four above the limit need the machine
 to themselves or a split one level further down.
 
 ## Gate-level simulation
