@@ -88,7 +88,7 @@ make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
-then `make mutants`. It took 23 minutes on 8 cores.
+then `make mutants`. It took 22 minutes on 8 cores.
 
 ## Measured results
 
