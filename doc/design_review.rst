@@ -3,13 +3,16 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported only faults they
-could show. A second review of the plan added cases 9 to 14, and a review of
-the move of the denoiser and merge stores into RAM macros added cases 15 to
-19. Cases 20 to 22 concern the RAM wrappers themselves, case 23 was found
-by the idle-gap power measurement, and cases 24 and 25 concern the reach of
-the formal proofs, case 26 concerns the timing constraints of the layout
-runs, and case 27 was found by the gate-level simulation. Each row gives
-the failing case, its severity, the change made, and the test that covers it.
+could show, which are cases 1 to 8. A second review of the plan added cases
+9 to 14, and a review of the move of the denoiser and merge stores into RAM
+macros added cases 15 to 19. Cases 20 to 22 concern the RAM wrappers
+themselves. Case 23 was found by the idle-gap power measurement, cases 24
+and 25 concern the reach of the formal proofs, and case 26 concerns the
+timing constraints of the layout runs. Case 27 was found by the gate-level
+simulation, and case 28 by the byte count of a scene whose blocks move
+independently. Each row gives the failing case, its severity, the change
+made, and the test, proof or run that covers it. Where a row's test does not
+reach the whole case, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +39,9 @@ the failing case, its severity, the change made, and the test that covers it.
        job starts only at frame 0's index and an unexpected index restarts
        it with a sequence error. The ingest stage frees at the last
        accepted beat.
-     - ``exposure_match``
+     - ``exposure_match`` (a push one frame late and a frame lost at the
+       sensor). No case halts the block during an exposure-matched ingest
+       (see the Known issues document).
    * - 3
      - SLVERR with 15 reads outstanding, and a push accepted during the
        drain that is then silently removed with the queue.
@@ -50,7 +55,7 @@ the failing case, its severity, the change made, and the test that covers it.
      - high
      - The reset must come with the interconnect's. A response for an ID
        that is not outstanding is discarded and counted as a protocol error.
-     - ``reset_mid_traffic``, ``stray_responses``
+     - ``reset_mid_traffic``, ``reset_align_phases``, ``stray_responses``
    * - 5
      - Weight sums of 513 and 514 with every contribution at 60,000: table
        plus Newton step is 3.7 LSB low.
@@ -61,7 +66,8 @@ the failing case, its severity, the change made, and the test that covers it.
        from 1 to 2048 at eleven fixed levels and one random level, and
        200,000 random sums. The levels include every contribution at
        60,000, in output units and in sixteenths, so sums of 513 and 514
-       at that level are checked.
+       at that level are checked. ``float_bound`` holds a noisy bracket
+       to the float model at the top level.
    * - 6
      - A static burst with a highlight above the clip level returns
        ``16 * (clip - black)`` instead of its input; weight was zero at the
@@ -87,8 +93,11 @@ the failing case, its severity, the change made, and the test that covers it.
      - high
      - Reads are whole beats, reuse keeps each row's partly used beat, and
        two tiles of columns are read per row burst where the vector allows.
-     - byte counts of ``throughput``, ``throughput_aligned``,
-       ``align_burst8`` and ``align_video``
+     - AXI bytes of ``throughput_aligned`` (four frames aligned),
+       ``align_video`` (two- and three-frame video), ``align_burst8``
+       (eight frames), ``throughput`` and ``throughput_denoise_curve``. No
+       case counts the bytes of a video job with the curve (see the Known
+       issues document).
    * - 9
      - Leaving clipped pixels out of a SAD sum favours a candidate that
        overlaps a lamp, because fewer pixels count. The vector ends 128
@@ -205,8 +214,9 @@ the failing case, its severity, the change made, and the test that covers it.
        reads and writes onto one-port RAMs, are checked for a read and a
        write in one cycle and for a request that does not reach the port.
      - the ``out_axi_wr`` proof and its cover of a stray response in the
-       allocation cycle, every unit test and top-level case,
-       ``unit/lib_sim``
+       allocation cycle, ``unit/lib_sim``, and the simulation model's
+       assertion "read in the cycle it is written" in every unit testbench
+       and top-level case
    * - 22
      - Every ASAP7 1R1W instance on macros keeps a hold register as wide as
        the RAM, about 1,400 flops over the merge's 15 instances, although
@@ -226,8 +236,10 @@ the failing case, its severity, the change made, and the test that covers it.
      - The builder runs behind its own clock gate, open for a flush, an
        offered beat or any work in its pipeline, levels, writers or burst
        arbiter.
-     - ``make power``, ``power_video`` and ``idle_gap_video`` (idle gate
-       checker), ``pyramid``, ``align_video``, ``stall_pyramid_narrow``
+     - ``make power`` on ``power_video``, ``tcn_idle_gate_checker`` in
+       every case and over the long gap of ``idle_gap_video``,
+       ``tcn_gated_bank_checker`` on the builder, ``pyramid_gate_wake``,
+       ``pyramid``, ``align_video``, ``stall_pyramid_narrow``
    * - 24
      - Shallow bus-master proofs. The read master was proved for 14 cycles
        and the write master for 24, too few to reach sixteen bursts
@@ -240,8 +252,9 @@ the failing case, its severity, the change made, and the test that covers it.
        queue. The beat buffer has a proof of its own, which lets the write
        proof replace its output with an in-order model. Both cover runs
        reach sixteen IDs outstanding and a 16-beat burst completing.
-     - ``fetch_axi_rd``, ``out_axi_wr`` and ``out_beat_fifo`` proofs and
-       covers
+     - proofs ``fetch_axi_rd prove``, ``out_axi_wr prove`` and
+       ``out_beat_fifo prove``, and covers ``fetch_axi_rd cover``,
+       ``out_axi_wr cover_ids`` and ``out_axi_wr cover_beats``
    * - 25
      - Fixed-size tile-walk proof. The tile order was proved for 96 x 70
        with two frames and 66 x 64 with three only, so a wrong partial tile
@@ -251,7 +264,8 @@ the failing case, its severity, the change made, and the test that covers it.
      - Width, height, frame count and reference are free at each job start
        within the descriptor limits, and the tile size and index are also
        checked in simulation.
-     - ``fetch_sched`` proof, ``tcn_tile_fetch_checker``
+     - ``fetch_sched prove`` and ``fetch_sched cover``,
+       ``tcn_tile_fetch_checker`` in every case
    * - 26
      - Reset false path before placement, timed in layout. ``make synth``
        leaves ``rst_ni`` out of timing because the reset net has no buffer
@@ -262,7 +276,9 @@ the failing case, its severity, the change made, and the test that covers it.
        1, which only ``make synth`` sets. Layout runs buffer the reset net
        after placement and time its recovery and removal checks at both
        corners.
-     - ``make pnr`` (reset slack of every part in its report)
+     - ``make pnr``, whose report gives the reset's recovery and removal
+       slack of each part at both corners. Seven of the 29 parts have been
+       run, and all seven meet them.
    * - 27
      - The fetch window replicated the frame edges with ``coord_t'(y[0])``
        inside a function. Simulation zero-extends the bit, and the
@@ -274,3 +290,19 @@ the failing case, its severity, the change made, and the test that covers it.
      - ``unit/tile_fetch`` on the fetch window synthesized to generic gates,
        run once by hand, which the window before the fix fails. ``make gls``
        on a netlist with the fix has not been run.
+   * - 28
+     - A 1024 x 512 scene whose 256 x 256 blocks each move on their own, so
+       that every G2 block searches three distinct seeds. It moved 1.136 of
+       the ideal bytes with four frames and 1.173 with eight, against at
+       most 1.12 for every job.
+     - medium
+     - The estimator's reader keeps the last two beats of every row of
+       three G2 windows per frame, and a later G2 window on the same rows
+       fetches only the beats it does not hold. In ``align_independent4``, a
+       scene of the same kind, the four-frame job went from 1.127 to 1.108
+       of the ideal bytes and meets the target. The eight-frame job of
+       ``align_independent8`` went from 1.170 to 1.142 and still misses it
+       (see the Known issues document).
+     - AXI bytes of ``align_independent4`` and ``align_independent8``. Both
+       cases fail on the vectors of tiles next to block edges, and the
+       eight-frame case on its bytes as well.

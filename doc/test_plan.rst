@@ -34,7 +34,8 @@ RTL.
    * - ``unit/normalizer``
      - Every weight sum from 1 to 2048 with sums near full scale, with
        every contribution at 60,000 and with random contributions, then
-       non-positive sums and the zero weight sum.
+       non-positive sums, the zero weight sum, and 200,000 random sums and
+       weight sums, all against exact division.
    * - ``model/self_test``
      - The model's normalization against exact fractions, the three
        invariants, the vectorized merge, pyramid and denoiser against
@@ -392,10 +393,12 @@ Formal proofs
 -------------
 
 SymbiYosys proves the queue bounds, the shadow rule, the stage order and
-the abort bound on the job queue, the tile order on the fetch scheduler for
-every legal frame size, frame count and reference, and the ID, beat-count
-and response rules of both bus masters, all unbounded. The row order of the
-rectangle writer is proved to a depth of 16 cycles. The cover runs reach
+the abort bound on the job queue (``job_queue``), the tile order on the
+fetch scheduler for every legal frame size, frame count and reference
+(``fetch_sched``), the ID, beat-count and response rules of both bus
+masters (``fetch_axi_rd`` and ``out_axi_wr``), and the order of the write
+master's beat buffer (``out_beat_fifo``), all unbounded. The row order of
+the rectangle writer (``out_rect``) is proved to a depth of 16 cycles. The cover runs reach
 sixteen bursts outstanding on both masters and a 16-beat burst completing.
 The proofs read the 1R1W simulation model, so they also prove that no RAM of
 those units is read in the cycle its word is written. ``make formal`` runs
@@ -537,6 +540,35 @@ check it. "Bit-exact" means the memory image is compared with the model's.
 
    * - Requirement
      - Tests and checks
+   * - Every AXI burst gets exactly one response, and no ID is reused
+       while outstanding
+     - Proofs ``fetch_axi_rd prove`` (unbounded, k-induction with k = 2)
+       and ``out_axi_wr prove`` (unbounded, k = 1): no AR or AW on an
+       outstanding ID, each burst retired exactly once on its response,
+       and a stray response reported without a retirement. In every case
+       ``tcn_axi_checker`` flags a reused ID and any response, other than
+       an injected stray, for an ID with nothing outstanding.
+   * - Write beats match AWLEN
+     - ``out_axi_wr prove`` (unbounded, k = 1), with ``out_beat_fifo
+       prove`` (unbounded, k = 1) for the writer's beat buffer, and
+       ``tcn_axi_checker`` in every case.
+   * - Every tile of a job is written exactly once, in raster order
+     - ``fetch_sched prove`` (unbounded, k = 6) for the tile headers of
+       every legal size, frame count and reference, and ``out_rect bmc``
+       (16 cycles) for the row bursts of each rectangle. The order checker
+       holds every output burst of every case to the next row burst of the
+       next tile in raster order, and every rectangle to be written by the
+       job's completion.
+   * - Shadow registers change only at a job boundary
+     - ``job_queue prove`` (unbounded, pdr), and ``tcn_job_ctrl_checker``
+       in every case.
+   * - The descriptor queue never overflows or underflows
+     - ``job_queue prove`` (unbounded, pdr), ``tcn_job_ctrl_checker`` in
+       every case, and the full queue of ``refusals``.
+   * - Abort completes within a stated bound
+     - ``job_queue prove`` (unbounded, pdr): the halt ends with the flush
+       at most 4 cycles after every unit reports idle. Every case that
+       halts checks the 64-cycle drain bound in simulation.
    * - Weights within 0 to 1
      - The merge checker's assertions "alternate weight above one" and
        "contribution weight above two" in every top-level case and in
@@ -575,8 +607,9 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        the same with DECERR.
    * - Merge rate of at least 1.8 input pixels per cycle, four frames,
        80-cycle read latency, random write backpressure
-     - ``throughput``, ``throughput_aligned`` and
-       ``throughput_denoise_curve``, with AW and W ready in 70% of cycles.
+     - ``throughput``, ``throughput_aligned``,
+       ``throughput_denoise_curve``, ``align_rate`` and
+       ``align_independent4``, with AW and W ready in 70% of cycles.
    * - Within 1 LSB of 20 bits on 99.9% of pixels and never more than 4
        LSB
      - ``float_bound``, ``psnr``, ``throughput``, ``throughput_aligned``
@@ -589,8 +622,10 @@ check it. "Bit-exact" means the memory image is compared with the model's.
    * - AXI bytes per job at most 1.12 of ideal
      - ``throughput``, ``throughput_aligned``, ``throughput_denoise``,
        ``throughput_denoise_curve``, ``align_rate``, ``align_burst8``,
-       ``align_video``, ``align_flat_margin`` and ``align_three_seeds``.
-       ``align_independent4`` and ``align_independent8`` miss it.
+       ``align_video``, ``align_flat_margin``, ``align_three_seeds`` and
+       ``align_independent4``. ``align_independent8`` misses it. No case
+       counts the bytes of a video job with the curve (see the Known issues
+       document).
    * - Idle gap at most 10% of active dynamic power by ``make power``
      - ``make power`` on ``power_video`` (see Power above).
    * - Reset alone
