@@ -278,9 +278,9 @@ every byte written with the model's memory image.
        them, during which three frames are dropped, under the idle gate
        check.
    * - ``power_video``
-     - Four aligned two-exposure 128 x 64 video jobs with the curve, each
-       followed by 40,000 idle cycles. ``make test`` checks the memory image
-       only, and ``make power`` takes its activity.
+     - Four aligned two-exposure 128 x 64 video jobs with the curve, the
+       first three each followed by 40,000 idle cycles. ``make test``
+       checks the memory image only, and ``make power`` takes its activity.
    * - ``idle_wake_first_beat``
      - Aligned jobs after idle gaps of 2,000 cycles and more following a
        completed job. The first beat of one job is offered in the cycle
@@ -398,8 +398,9 @@ fetch scheduler for every legal frame size, frame count and reference
 (``fetch_sched``), the ID, beat-count and response rules of both bus
 masters (``fetch_axi_rd`` and ``out_axi_wr``), and the order of the write
 master's beat buffer (``out_beat_fifo``), all unbounded. The row order of
-the rectangle writer (``out_rect``) is proved to a depth of 16 cycles. The cover runs reach
-sixteen bursts outstanding on both masters and a 16-beat burst completing.
+the rectangle writer (``out_rect``) is proved to a depth of 16 cycles. The
+cover runs reach sixteen bursts outstanding on both masters and a 16-beat
+burst completing.
 The proofs read the 1R1W simulation model, so they also prove that no RAM of
 those units is read in the cycle its word is written. ``make formal`` runs
 them. The proof table, with each depth, run time and
@@ -549,9 +550,9 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        ``tcn_axi_checker`` flags a reused ID and any response, other than
        an injected stray, for an ID with nothing outstanding.
    * - Write beats match AWLEN
-     - ``out_axi_wr prove`` (unbounded, k = 1), with ``out_beat_fifo
-       prove`` (unbounded, k = 1) for the writer's beat buffer, and
-       ``tcn_axi_checker`` in every case.
+     - ``out_axi_wr prove`` (unbounded, k = 1), with
+       ``out_beat_fifo prove`` (unbounded, k = 1) for the writer's beat
+       buffer, and ``tcn_axi_checker`` in every case.
    * - Every tile of a job is written exactly once, in raster order
      - ``fetch_sched prove`` (unbounded, k = 6) for the tile headers of
        every legal size, frame count and reference, and ``out_rect bmc``
