@@ -65,7 +65,7 @@ Targets missed or not measured
        The reset is left out of that timing and driven by an ideal edge,
        because it has no buffer tree before placement. Hold is not checked
        there. After routing, with propagated clocks and extracted
-       parasitics, setup and hold are met at both corners by the three
+       parasitics, setup and hold are met at both corners by the seven
        layout parts run so far (see Layout above) and not measured for the
        others.
    * - AXI bytes at most 1.12 of ideal
