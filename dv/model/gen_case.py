@@ -305,6 +305,7 @@ class CaseBuilder:
         self.probe_strays = False
         self.starts_streamed = 0
         self.held_stream = None
+        self.done_cleared_at = 0
         self.max_cycles = self.case.get("config", {}).get("max_cycles", self.estimate_cycles())
 
     def estimate_cycles(self):
@@ -473,16 +474,36 @@ class CaseBuilder:
         self.poll(r.JOBS_DONE, 0xFFFFFFFF, count)
         self.read(r.LAST_DONE, result.desc.job_id | flags, 0x3FFFF)
 
+    # With check_done the completion causes are cleared just before the abort, so that a halted
+    # job which raised either of them, or moved a completion register, is seen.
     def abort(self, step):
         r = self.regs
         if "push_during" in step:
             self.stage(step["push_during"])
+        if step.get("check_done"):
+            self.write(r.IRQ_STATUS, r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE)
+            self.done_cleared_at = self.model.completed
         self.model.abort()
         self.write(r.CTRL, r.CTRL_ABORT)
         self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_QUEUE_COUNT_MASK)
         if "push_during" in step:
             self.push_while_draining(step["push_during"])
         self.halt_finished(r.IRQ_ABORTED)
+        if step.get("check_done"):
+            self.check_completions()
+
+    # The model counts a job as ingested once its last frame is in, which holds only when the
+    # write responses of that frame have had time to return before the check.
+    def check_completions(self):
+        r = self.regs
+        self.read(r.IRQ_STATUS, 0, r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE)
+        self.read(r.JOBS_DONE, self.model.completed)
+        if self.model.results:
+            result = self.model.results[-1]
+            flags = (r.LAST_DONE_FRAME_ERROR if result.frame_error else 0) | \
+                (r.LAST_DONE_SEQUENCE_ERROR if result.sequence_error else 0)
+            self.read(r.LAST_DONE, result.desc.job_id | flags, 0x3FFFF)
+        self.read(r.LAST_INGESTED, self.model.ingest.last_ingested, 0xFFFF)
 
     def error_halt(self, step):
         r = self.regs
@@ -585,6 +606,7 @@ class CaseBuilder:
         self.model.reset()
         self.resets += 1
         self.halt_causes = 0
+        self.done_cleared_at = 0
         self.probe_strays = False
         self.apb.append(f"RESET {step['reset']}")
         self.enable_halt_irq()
@@ -594,6 +616,7 @@ class CaseBuilder:
         self.model.reset()
         self.resets += 1
         self.halt_causes = 0
+        self.done_cleared_at = 0
         self.probe_strays = True
         writer = StreamWriter(self.rng, False)
         writer.items.append(model.Beats(np.array([RESET_PROBE_BEAT], np.uint32),
@@ -703,7 +726,7 @@ class CaseBuilder:
             causes |= r.IRQ_PROTOCOL_ERROR
             if self.resets and config.get("strays"):
                 mask &= ~r.IRQ_PROTOCOL_ERROR
-        if completed:
+        if completed > self.done_cleared_at:
             causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
         if ingest.frame_errors:
             causes |= r.IRQ_FRAME_ERROR

@@ -268,6 +268,7 @@ class IngestModel:
         self.seq_errors = 0
         self.frame_errors = 0
         self.idle = 0
+        self.last_ingested = 0
 
     def push(self, desc):
         self.pending.append(IngestJob(desc, [None] * desc.frames))
@@ -312,6 +313,7 @@ class IngestModel:
         job.discard = False
         job.index += 1
         if job.index == job.desc.frames:
+            self.last_ingested = job.desc.job_id
             self.done.append(job)
             self.job = None
             self._next_job()
