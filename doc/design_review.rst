@@ -40,8 +40,8 @@ reach the whole case, the row says so.
        it with a sequence error. The ingest stage frees at the last
        accepted beat.
      - ``exposure_match`` (a push one frame late and a frame lost at the
-       sensor). No case halts the block during an exposure-matched ingest
-       (see the Known issues document).
+       sensor), ``exposure_halt`` (an abort inside a long frame and inside
+       a short frame of an ingesting job, then new jobs).
    * - 3
      - SLVERR with 15 reads outstanding, and a push accepted during the
        drain that is then silently removed with the queue.
@@ -95,9 +95,8 @@ reach the whole case, the row says so.
        two tiles of columns are read per row burst where the vector allows.
      - AXI bytes of ``throughput_aligned`` (four frames aligned),
        ``align_video`` (two- and three-frame video), ``align_burst8``
-       (eight frames), ``throughput`` and ``throughput_denoise_curve``. No
-       case counts the bytes of a video job with the curve (see the Known
-       issues document).
+       (eight frames), ``throughput``, ``throughput_denoise_curve`` and
+       ``video_curve_bytes`` (two- and three-frame video with the curve).
    * - 9
      - Leaving clipped pixels out of a SAD sum favours a candidate that
        overlaps a lamp, because fewer pixels count. The vector ends 128

@@ -217,13 +217,3 @@ Weaknesses
        release, so no test reaches the state. Its cover point
        ``pyramid_slots_full`` is waived for that reason in ``make
        coverage``. The state has not been proved unreachable.
-   * - Halt during an exposure-matched ingest
-     - ``exposure_match`` checks the pairing of long and short frames after
-       a late push and a lost frame. No case halts the block while an
-       exposure-matched job is ingesting, so the pairing of the jobs that
-       follow such a halt is not tested.
-   * - Bytes of video with the curve
-     - The AXI bytes are counted for two- and three-frame video in
-       ``align_video`` and with the curve in the four-frame burst of
-       ``throughput_denoise_curve``. No case counts the bytes of a video
-       job with the curve on.

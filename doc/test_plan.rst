@@ -129,6 +129,15 @@ every byte written with the model's memory image.
        exactly.
    * - ``exposure_match``
      - A late push and a dropped frame in a two-exposure stream.
+   * - ``exposure_halt``
+     - ``CTRL.ABORT`` in a two-exposure stream while one job ingests and the
+       previous one merges, once inside a long frame with the stream
+       running and once inside a short frame with the stream stopped. The
+       halted jobs must raise neither completion cause and leave
+       ``JOBS_DONE``, ``LAST_DONE`` and ``LAST_INGESTED`` unchanged. The
+       jobs pushed after the cause is cleared must skip the rest of the cut
+       frame and an unpaired short frame, and pair their long and short
+       frames.
    * - ``stream_faults``
      - Short and long lines, too few and too many lines, a start of frame
        inside a line, and the line timeout in the last frame.
@@ -206,6 +215,10 @@ every byte written with the model's memory image.
    * - ``align_video``
      - Aligned two- and three-frame video with per-frame gains, and the AXI
        bytes.
+   * - ``video_curve_bytes``
+     - The same kind of video jobs with the curve on, a random bank for the
+       pair and an identity-like one for the triple, and the AXI bytes with
+       16-bit output pixels.
    * - ``align_abort``
      - ``CTRL.ABORT`` while an aligned job estimates and merges, then an
        aligned job of another size from a clean estimator.
@@ -623,10 +636,9 @@ check it. "Bit-exact" means the memory image is compared with the model's.
    * - AXI bytes per job at most 1.12 of ideal
      - ``throughput``, ``throughput_aligned``, ``throughput_denoise``,
        ``throughput_denoise_curve``, ``align_rate``, ``align_burst8``,
-       ``align_video``, ``align_flat_margin``, ``align_three_seeds`` and
-       ``align_independent4``. ``align_independent8`` misses it. No case
-       counts the bytes of a video job with the curve (see the Known issues
-       document).
+       ``align_video``, ``video_curve_bytes``, ``align_flat_margin``,
+       ``align_three_seeds`` and ``align_independent4``.
+       ``align_independent8`` misses it.
    * - Idle gap at most 10% of active dynamic power by ``make power``
      - ``make power`` on ``power_video`` (see Power above).
    * - Reset alone

@@ -104,6 +104,7 @@ bit-exact against the reference model.
 | AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.068 (aligned), 1.051 (denoiser and curve) | `throughput`, `throughput_aligned`, `throughput_denoise_curve` |
 | AXI bytes over ideal, aligned eight-frame burst | <= 1.12 | 1.067 | `align_burst8` |
 | AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.046 | `align_video` |
+| AXI bytes over ideal, aligned 2- and 3-frame video with the curve | <= 1.12 | 1.056 | `video_curve_bytes` |
 | AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.092 | `align_three_seeds` |
 | AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.108 | `align_independent4` |
 | AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.142 (missed, see known issues) | `align_independent8` |
