@@ -24,10 +24,14 @@ Features not complete
        hold at the WC and BC corners with no DRC violation (worst setup
        slack 91 ps in ``tcn_ingress_stream``, worst hold slack 13 ps), and
        their figures are in the layout section of the README. The other 22
-       parts have not been laid out. Four of them are above the limit:
-       ``tcn_job_queue`` (76,189 cells), ``tcn_out_curve`` (69,399),
-       ``tcn_me_search`` (69,081) and ``tcn_fetch_window`` (54,525). They
-       need a run alone on the machine or a split one level further down.
+       parts have not been laid out. Three of them are above the limit:
+       ``tcn_job_queue`` (76,189 cells), ``tcn_me_search`` (69,081) and
+       ``tcn_fetch_window`` (54,525). They need a run alone on the machine
+       or a split one level further down. ``tcn_out_curve`` had 69,399
+       cells with its banks in flops. With the banks in four register
+       files, a generic Yosys synthesis of the part alone gives 6,045
+       cells against 43,546 for the flop version, and the flow has not
+       been run on it since.
        Each part is timed against the port budget of the constraints, not
        against its neighbours, and the logic of the unit tops and of
        ``tcn_hdr_top`` is in no part, so no layout of the whole block
@@ -189,9 +193,6 @@ Weaknesses
        that can hold it. The packing costs a 464-bit hold in flops for the
        upper bits of rows 32 to 36 until their shared word is written, and
        the shared word of row 7 leaves 13 of its 39 bits unused.
-   * - Curve banks
-     - The two banks are 7,196 reset flops with 129:1 read multiplexers,
-       where a RAM would be smaller.
    * - Register-file read during a write
      - A 1R1W read of the word written in the same cycle fails a test
        through the simulation model, and is proved absent only for the RAMs

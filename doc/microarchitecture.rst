@@ -474,6 +474,76 @@ so every candidate is compared with the best left by all earlier ones. The G1
 hysteresis compare first forms ``SAD_B + MARGIN * n_B`` in two cycles of its
 own and then uses the same compare.
 
+Output curve
+------------
+
+``tcn_out_curve`` in the writer maps a pixel pair per cycle through the
+curve of the job's bank in five stages: the input values, the two points
+of each pixel, their difference, the 15 x 12 product, and the rounded sum
+with its clamp. A stalled output holds every stage.
+
+Both banks sit in four 1R1W RAMs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 15 40
+
+   * - Store
+     - Words x bits
+     - Instances
+     - Use
+   * - Even points
+     - 64 x 56
+     - 2
+     - ``P[0]`` to ``P[254]`` of both banks, one copy for each pixel of a
+       pair, forced to macros
+   * - Odd points
+     - 64 x 56
+     - 2
+     - ``P[1]`` to ``P[255]`` of both banks, one copy for each pixel of a
+       pair, forced to macros
+
+Register word ``j`` of bank ``b`` (``j`` below 128) sits in lane ``j mod
+4`` of word ``32 b + j div 4`` of all four RAMs, its even point in the even
+RAMs and its odd point in the odd RAMs, and one write loads it in every
+copy. ``P[256]`` of each bank is a register. ``P[seg]`` and ``P[seg + 1]``
+are always one even and one odd point, so each pixel of a taken pair
+reads one word from its own even RAM and one from its own odd RAM, with
+the address formed from the input value. A pixel with ``seg`` 255 takes
+``P[256]`` from its register and reads no even word. The RAMs are read
+only for a taken pair and for register reads.
+
+The RAMs have no reset. A flag per register word of each bank is cleared
+by reset and set by the word's write, and a point whose flag is clear
+reads as zero on the register port and in the interpolation, as the
+banks' reset value requires. The flags and the ``P[256]`` registers of a
+bank are clocked only by the bank's register writes.
+
+Read data is valid only in the cycle after the read. If the output stalls
+in that cycle, each pixel keeps its two points in a hold register, and
+stage 0 takes them from there when it moves on.
+
+A register read of a bank is issued in the setup phase to the RAMs of
+pixel 0, and the read data is formed from their output in the access
+phase and kept until the next read. Register reads complete without a
+wait state, so the register read has priority. A pair taken in the same
+cycle reads the points of pixel 1 as usual and those of pixel 0 in the
+next cycle, in which the input is not ready and stage 0 waits while the
+later stages move on. A register read therefore
+costs a running curve job at most one input cycle. Two APB accesses are
+at least two cycles apart, so the repeated read never meets another
+register read.
+
+No RAM word is read and written in the same cycle. The bank is the top
+address bit, and a write to a bank that a queued or running job names is
+refused, so a register write never reaches the bank that the pixels read.
+A halt is the exception, because it empties the queue at once while the
+pipeline may still drain. The pixel reads of any cycle in which the job's
+bank is written are dropped. The pixels they produce are never written,
+because a halt issues no further AW and a burst is offered only once all
+its beats are buffered. Register reads and writes never fall in the same
+cycle.
+
 Clock gating
 ------------
 
@@ -600,9 +670,10 @@ bits, 1,024 at G2 and 256 at G3) are kept two to a word, columns ``c`` and
 columns of a row can be emitted three cycles apart, the distance from an
 accumulator's read to its write, and one column's read would then meet the
 other's write in the same word. Columns two apart are emitted at least five
-cycles apart. The other register-file arrays of the
-ingress, the fetcher, the merge, the denoiser and the writer use more than
-half of each macro word and keep one entry per word.
+cycles apart. The output curve keeps four 14-bit points in each word, one
+per lane. The other register-file arrays of the ingress, the fetcher, the
+merge, the denoiser and the writer use more than half of each macro word
+and keep one entry per word.
 
 ``tcn_fifo`` keeps its entries in flops. ``tcn_fifo_ram`` has the same
 ports and cycle behaviour but keeps its entries in a register-file macro

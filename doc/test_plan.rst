@@ -145,6 +145,10 @@ every byte written with the model's memory image.
      - An abort while a curve job is being written under write
        backpressure, then a second curve job that must carry nothing left
        in the curve pipeline.
+   * - ``curve_abort_load``
+     - As ``curve_abort``, with the aborted job's bank reloaded right after
+       the abort while the halt drains the curve pipeline, then a job on the
+       reloaded bank.
    * - ``curve_banks``
      - Two queued jobs on different banks: the idle bank rewritten between
        the pushes, writes to a busy bank and beyond 129 words refused with
@@ -162,6 +166,11 @@ every byte written with the model's memory image.
        empty block the first write can complete only two cycles after the
        ingest start. Every write is refused and the banks read back
        unchanged.
+   * - ``curve_read_traffic``
+     - Both banks read back word by word while two curve jobs stream
+       through the curve, so that register reads take the RAM ports of
+       taken pairs, and a bank loaded before a reset of which only every
+       third word and ``P[256]`` are written after it.
    * - ``curve_stride``
      - ``OUT_STRIDE`` with and without the curve, and a job at exactly twice
        ``WIDTH``.

@@ -118,12 +118,12 @@ bind tcn_job_queue tcn_gated_bank_checker #(
 
 bind tcn_out_curve tcn_gated_bank_checker #(
     .BANKS(2),
-    .WIDTH($bits(even_points[0]) + $bits(odd_points[0]))
+    .WIDTH($bits(top_points[0]) + $bits(loaded[0]))
 ) u_bank_checker (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  ({g_bank[1].bank_write, g_bank[0].bank_write}),
-    .bank_i({even_points[1], odd_points[1], even_points[0], odd_points[0]})
+    .bank_i({top_points[1], loaded[1], top_points[0], loaded[0]})
 );
 
 bind tcn_ingress_pyramid tcn_gated_bank_checker #(

@@ -480,6 +480,8 @@ class CaseBuilder:
         self.model.abort()
         self.write(r.CTRL, r.CTRL_ABORT)
         self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_QUEUE_COUNT_MASK)
+        if "curve_during" in step:
+            self.curve(step["curve_during"])
         if "push_during" in step:
             self.push_while_draining(step["push_during"])
         self.halt_finished(r.IRQ_ABORTED)
