@@ -482,7 +482,7 @@ curve of the job's bank in five stages: the input values, the two points
 of each pixel, their difference, the 15 x 12 product, and the rounded sum
 with its clamp. A stalled output holds every stage.
 
-Both banks sit in four 1R1W RAMs:
+Both banks sit in four 1R1W RAMs, each one ``fakeregfile_64x64``:
 
 .. list-table::
    :header-rows: 1
@@ -519,9 +519,10 @@ reads as zero on the register port and in the interpolation, as the
 banks' reset value requires. The flags and the ``P[256]`` registers of a
 bank are clocked only by the bank's register writes.
 
-Read data is valid only in the cycle after the read. If the output stalls
-in that cycle, each pixel keeps its two points in a hold register, and
-stage 0 takes them from there when it moves on.
+The RAMs clear ``READ_HOLD``, so read data is valid only in the cycle
+after the read. If the output stalls in that cycle, each pixel keeps its
+two points in a hold register, and stage 0 takes them from there when it
+moves on.
 
 A register read of a bank is issued in the setup phase to the RAMs of
 pixel 0, and the read data is formed from their output in the access
@@ -529,10 +530,9 @@ phase and kept until the next read. Register reads complete without a
 wait state, so the register read has priority. A pair taken in the same
 cycle reads the points of pixel 1 as usual and those of pixel 0 in the
 next cycle, in which the input is not ready and stage 0 waits while the
-later stages move on. A register read therefore
-costs a running curve job at most one input cycle. Two APB accesses are
-at least two cycles apart, so the repeated read never meets another
-register read.
+later stages move on. A register read therefore costs a running curve job
+at most one input cycle. Two APB accesses are at least two cycles apart,
+so the repeated read never meets another register read.
 
 No RAM word is read and written in the same cycle. The bank is the top
 address bit, and a write to a bank that a queued or running job names is
