@@ -98,6 +98,14 @@ module tcn_merge_weight
     end
   end
 
+  for (genvar s = 2; s <= 13; s++) begin : gen_side_delay
+    always_ff @(posedge clk_i) begin
+      if (valid_q[s-1]) begin
+        side_q[s] <= side_q[s-1];
+      end
+    end
+  end
+
   // pedestal removal, scaling operands
   logic signed [DEV_SUM_W-1:0] ref_dev_sum;
   logic signed [DEV_SUM_W-1:0] alt_dev_sum;
@@ -130,9 +138,6 @@ module tcn_merge_weight
   assign bypass_load = valid_q[1] && burst_i;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      side_q[2] <= side_q[1];
-    end
     if (scale_load) begin
       mul_ref_sum_s2  <= ref_dev_sum;
       mul_alt_sum_s2  <= alt_dev_sum;
@@ -176,7 +181,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      side_q[3]         <= side_q[2];
       ref_scaled_sum_s3 <= ref_scaled_sum;
       alt_scaled_sum_s3 <= alt_scaled_sum;
       ref_value_q[3]    <= ref_scaled;
@@ -214,7 +218,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      side_q[4]   <= side_q[3];
       distance_s4 <= distance_sat;
       mean_s4     <= mean_in;
     end
@@ -226,7 +229,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
-      side_q[5]        <= side_q[4];
       distance_prod_s5 <= distance_s4 * NINTH_W'(NINTH_Q16);
       mean_prod_s5     <= mean_s4 * NINTH_W'(NINTH_Q16);
     end
@@ -244,7 +246,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      side_q[6]   <= side_q[5];
       distance_s6 <= level_sat(distance_prod_s5);
       mean_s6     <= level_sat(mean_prod_s5);
       noise_a_s6  <= desc_i.frame[side_q[5].frame].noise_a[side_q[5].channel];
@@ -257,7 +258,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      side_q[7] <= side_q[6];
       square_s7 <= distance_s6 * distance_s6;
       shot_s7   <= noise_a_s6 * mean_s6;
     end
@@ -277,7 +277,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      side_q[8]   <= side_q[7];
       variance_s8 <= variance;
       square_s8   <= square_s7;
     end
@@ -290,21 +289,22 @@ module tcn_merge_weight
   logic [7:0] recip_index;
   logic [LEVEL_W-1:0] square_mant;
 
-  always_comb begin
-    variance_lead = '0;
-    square_lead   = '0;
-    for (int b = 0; b < VAR_W; b++) begin
-      if (variance_s8[b]) begin
-        variance_lead = EXP_POS_W'(b);
-      end
-    end
+  function automatic logic [EXP_POS_W-1:0] lead_one(logic [PRODUCT_W-1:0] value);
+    logic [EXP_POS_W-1:0] position;
+    position = '0;
     for (int b = 0; b < PRODUCT_W; b++) begin
-      if (square_s8[b]) begin
-        square_lead = EXP_POS_W'(b);
+      if (value[b]) begin
+        position = EXP_POS_W'(b);
       end
     end
-    recip_index  = 8'({variance_s8, 8'b0} >> variance_lead);
-    square_shift = $signed({2'b0, square_lead}) - ShiftW'(LEVEL_W - 1);
+    return position;
+  endfunction
+
+  always_comb begin
+    variance_lead = lead_one(PRODUCT_W'(variance_s8));
+    square_lead   = lead_one(square_s8);
+    recip_index   = 8'({variance_s8, 8'b0} >> variance_lead);
+    square_shift  = $signed({2'b0, square_lead}) - ShiftW'(LEVEL_W - 1);
     if (square_shift >= 0) begin
       square_mant = LEVEL_W'(square_s8 >> square_shift);
     end else begin
@@ -319,7 +319,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      side_q[9]      <= side_q[8];
       recip_index_s9 <= recip_index;
       square_mant_s9 <= square_mant;
       exponent_s9    <= square_shift - $signed({2'b0, variance_lead}) + ShiftW'(4);
@@ -342,7 +341,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[9]) begin
-      side_q[10]      <= side_q[9];
       recip_s10       <= recip;
       square_mant_s10 <= square_mant_s9;
       exponent_s10    <= exponent_s9;
@@ -360,7 +358,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[10]) begin
-      side_q[11]      <= side_q[10];
       ratio_s11       <= LEVEL_W'(ratio_full >> LEVEL_W);
       strength_s11    <= desc_i.k;
       exponent_s11    <= exponent_s10;
@@ -375,7 +372,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[11]) begin
-      side_q[12]      <= side_q[11];
       penalty_s12     <= ratio_s11 * strength_s11;
       exponent_s12    <= exponent_s11;
       square_zero_s12 <= square_zero_s11;
@@ -416,7 +412,6 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[12]) begin
-      side_q[13]     <= side_q[12];
       alt_weight_s13 <= alt_weight;
       ref_weight_s13 <= ref_weight;
     end
