@@ -238,26 +238,20 @@ module tcn_dn_store
     assign read  = row_read[g];
     assign write = row_write[g];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        request_q <= 1'b0;
-        write_q   <= 1'b0;
-      end else if (clear_i) begin
-        request_q <= 1'b0;
-        write_q   <= 1'b0;
-      end else begin
-        request_q <= read || write;
-        write_q   <= write;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (write) begin
-        address_q <= write_slot_i.row_address;
-      end else if (read) begin
-        address_q <= row_read_address_i;
-      end
-    end
+    tcn_dn_row_port #(
+        .ADDR_W(ROW_CARRY_ADDR_W)
+    ) u_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .read_i         (read),
+        .read_address_i (row_read_address_i),
+        .write_i        (write),
+        .write_address_i(write_slot_i.row_address),
+        .request_o      (request_q),
+        .write_o        (write_q),
+        .address_o      (address_q)
+    );
 
     always_ff @(posedge clk_i) begin
       if (write) begin
@@ -298,26 +292,20 @@ module tcn_dn_store
     assign read  = row_read_i && SharedReaders[s][read_row_i];
     assign write = row_write[Owner];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        request_q <= 1'b0;
-        write_q   <= 1'b0;
-      end else if (clear_i) begin
-        request_q <= 1'b0;
-        write_q   <= 1'b0;
-      end else begin
-        request_q <= read || write;
-        write_q   <= write;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (write) begin
-        address_q <= write_slot_i.row_address;
-      end else if (read) begin
-        address_q <= row_read_address_i;
-      end
-    end
+    tcn_dn_row_port #(
+        .ADDR_W(ROW_CARRY_ADDR_W)
+    ) u_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .read_i         (read),
+        .read_address_i (row_read_address_i),
+        .write_i        (write),
+        .write_address_i(write_slot_i.row_address),
+        .request_o      (request_q),
+        .write_o        (write_q),
+        .address_o      (address_q)
+    );
 
     always_ff @(posedge clk_i) begin
       if (write) begin
