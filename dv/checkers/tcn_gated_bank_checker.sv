@@ -38,44 +38,33 @@ bind tcn_job_regs tcn_gated_bank_checker #(
     .bank_i(staging_q)
 );
 
+// the bank is listed once, for both its width and its value
+`define TCN_RECORD_BANK { \
+    jobs_done_q, \
+    frames_dropped_q, \
+    seq_errors_q, \
+    frame_errors_q, \
+    axi_errors_q, \
+    proto_errors_q, \
+    last_done_id_q, \
+    last_done_frame_error_q, \
+    last_done_sequence_error_q, \
+    last_ingested_q, \
+    error_valid_q, \
+    error_q, \
+    error_job_id_q \
+  }
+
 bind tcn_job_regs tcn_gated_bank_checker #(
-    .WIDTH($bits(
-        {
-          jobs_done_q,
-          frames_dropped_q,
-          seq_errors_q,
-          frame_errors_q,
-          axi_errors_q,
-          proto_errors_q,
-          last_done_id_q,
-          last_done_frame_error_q,
-          last_done_sequence_error_q,
-          last_ingested_q,
-          error_valid_q,
-          error_q,
-          error_job_id_q
-        }
-    ))
+    .WIDTH($bits(`TCN_RECORD_BANK))
 ) u_record_bank_checker (
-    .clk_i(clk_i),
+    .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .en_i(record_event),
-    .bank_i({
-      jobs_done_q,
-      frames_dropped_q,
-      seq_errors_q,
-      frame_errors_q,
-      axi_errors_q,
-      proto_errors_q,
-      last_done_id_q,
-      last_done_frame_error_q,
-      last_done_sequence_error_q,
-      last_ingested_q,
-      error_valid_q,
-      error_q,
-      error_job_id_q
-    })
+    .en_i  (record_event),
+    .bank_i(`TCN_RECORD_BANK)
 );
+
+`undef TCN_RECORD_BANK
 
 bind tcn_job_validate tcn_gated_bank_checker #(
     .WIDTH($bits({active_q, step_q, failures_q, layout_q, operand_a_q, operand_b_q, product_q}))
@@ -126,75 +115,46 @@ bind tcn_out_curve tcn_gated_bank_checker #(
     .bank_i({even_points[1], odd_points[1], even_points[0], odd_points[0]})
 );
 
+`define TCN_PYRAMID_BANK { \
+    in_frame_q, \
+    alloc_slot_q, \
+    frame_slot_q, \
+    slot_busy_q, \
+    col_q, \
+    row_q, \
+    last_col_q, \
+    last_row_q, \
+    context_q[0], \
+    context_q[1], \
+    valid_s1, \
+    valid_s2, \
+    valid_s3, \
+    valid_s4, \
+    valid_s5, \
+    px_s1, \
+    pair_s2, \
+    line_word_q, \
+    g1_s5, \
+    filter_busy, \
+    level_valid, \
+    level_pixel, \
+    writer_busy, \
+    writer_space, \
+    state_q, \
+    grant_q, \
+    req_q, \
+    level_done_q, \
+    written_q, \
+    written_tag_q \
+  }
+
 bind tcn_ingress_pyramid tcn_gated_bank_checker #(
-    .WIDTH($bits(
-        {
-          in_frame_q,
-          alloc_slot_q,
-          frame_slot_q,
-          slot_busy_q,
-          col_q,
-          row_q,
-          last_col_q,
-          last_row_q,
-          context_q[0],
-          context_q[1],
-          valid_s1,
-          valid_s2,
-          valid_s3,
-          valid_s4,
-          valid_s5,
-          px_s1,
-          pair_s2,
-          line_word_q,
-          g1_s5,
-          filter_busy,
-          level_valid,
-          level_pixel,
-          writer_busy,
-          writer_space,
-          state_q,
-          grant_q,
-          req_q,
-          level_done_q,
-          written_q,
-          written_tag_q
-        }
-    ))
+    .WIDTH($bits(`TCN_PYRAMID_BANK))
 ) u_gate_checker (
-    .clk_i(clk_i),
+    .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .en_i(gate_enable),
-    .bank_i({
-      in_frame_q,
-      alloc_slot_q,
-      frame_slot_q,
-      slot_busy_q,
-      col_q,
-      row_q,
-      last_col_q,
-      last_row_q,
-      context_q[0],
-      context_q[1],
-      valid_s1,
-      valid_s2,
-      valid_s3,
-      valid_s4,
-      valid_s5,
-      px_s1,
-      pair_s2,
-      line_word_q,
-      g1_s5,
-      filter_busy,
-      level_valid,
-      level_pixel,
-      writer_busy,
-      writer_space,
-      state_q,
-      grant_q,
-      req_q,
-      level_done_q,
-      written_q,
-      written_tag_q
-    })
+    .en_i  (gate_enable),
+    .bank_i(`TCN_PYRAMID_BANK)
 );
+
+`undef TCN_PYRAMID_BANK

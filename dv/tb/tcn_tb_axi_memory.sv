@@ -297,34 +297,52 @@ module tcn_tb_axi_memory
   endfunction
 
   // image files hold lines of an address and a run of bytes, lowest first
-  task automatic load_image(string path, output int problems);
-    int fd;
+  typedef logic [7:0] image_bytes_t[$];
+
+  // next well-formed line of an image file, or 0 at its end. the bytes of a line stop before
+  // its first bad hex digit, which the caller reports once it has used them.
+  function automatic bit next_image_line(int fd, string path, string kind,
+                                         output longint unsigned address, output image_bytes_t data,
+                                         output bit bad_hex, inout int problems);
     string line;
     string bytes;
-    longint unsigned address;
     int high;
     int low;
+    forever begin
+      if ($fgets(line, fd) == 0) return 1'b0;
+      line = chomp(line);
+      if (is_blank(line)) continue;
+      if ($sscanf(line, "%h %s", address, bytes) == 2 && bytes.len() % 2 == 0) break;
+      $display("tb: bad %s line in %s: '%s'", kind, path, line);
+      problems++;
+    end
+    data = {};
+    bad_hex = 1'b0;
+    for (int i = 0; i < bytes.len() / 2; i++) begin
+      high = hex_value(bytes[2*i]);
+      low  = hex_value(bytes[2*i+1]);
+      if (high < 0 || low < 0) begin
+        bad_hex = 1'b1;
+        break;
+      end
+      data.push_back(8'(high * 16 + low));
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic load_image(string path, output int problems);
+    int fd;
+    longint unsigned address;
+    image_bytes_t data;
+    bit bad_hex;
     problems = 0;
     fd = $fopen(path, "r");
     if (fd == 0) return;
-    forever begin
-      if ($fgets(line, fd) == 0) break;
-      line = chomp(line);
-      if (is_blank(line)) continue;
-      if ($sscanf(line, "%h %s", address, bytes) != 2 || bytes.len() % 2 != 0) begin
-        $display("tb: bad memory line in %s: '%s'", path, line);
+    while (next_image_line(fd, path, "memory", address, data, bad_hex, problems)) begin
+      foreach (data[i]) poke(address + longint'(i), data[i]);
+      if (bad_hex) begin
+        $display("tb: bad hex in %s at %h", path, address);
         problems++;
-        continue;
-      end
-      for (int i = 0; i < bytes.len() / 2; i++) begin
-        high = hex_value(bytes[2*i]);
-        low  = hex_value(bytes[2*i+1]);
-        if (high < 0 || low < 0) begin
-          $display("tb: bad hex in %s at %h", path, address);
-          problems++;
-          break;
-        end
-        poke(address + longint'(i), 8'(high * 16 + low));
       end
     end
     $fclose(fd);
@@ -332,12 +350,10 @@ module tcn_tb_axi_memory
 
   task automatic check_image(string path, output longint unsigned mismatches, output int problems);
     int fd;
-    string line;
-    string bytes;
     longint unsigned address;
     longint unsigned byte_address;
-    int high;
-    int low;
+    image_bytes_t data;
+    bit bad_hex;
     line_t line_index;
     logic [7:0] expected;
     logic [AXI_STRB_W-1:0] listed[line_t];
@@ -353,24 +369,9 @@ module tcn_tb_axi_memory
     end
 
     // listed bytes
-    forever begin
-      if ($fgets(line, fd) == 0) break;
-      line = chomp(line);
-      if (is_blank(line)) continue;
-      if ($sscanf(line, "%h %s", address, bytes) != 2 || bytes.len() % 2 != 0) begin
-        $display("tb: bad expect line in %s: '%s'", path, line);
-        problems++;
-        continue;
-      end
-      for (int i = 0; i < bytes.len() / 2; i++) begin
-        high = hex_value(bytes[2*i]);
-        low  = hex_value(bytes[2*i+1]);
-        if (high < 0 || low < 0) begin
-          $display("tb: bad hex in %s at %h", path, address);
-          problems++;
-          break;
-        end
-        expected = 8'(high * 16 + low);
+    while (next_image_line(fd, path, "expect", address, data, bad_hex, problems)) begin
+      foreach (data[i]) begin
+        expected = data[i];
         byte_address = address + longint'(i);
         line_index = line_t'(byte_address >> LineShift);
         if (listed.exists(line_index)) listed[line_index][byte_address[3:0]] = 1'b1;
@@ -387,6 +388,10 @@ module tcn_tb_axi_memory
           end
           mismatches++;
         end
+      end
+      if (bad_hex) begin
+        $display("tb: bad hex in %s at %h", path, address);
+        problems++;
       end
     end
     $fclose(fd);
