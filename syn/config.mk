@@ -1,10 +1,20 @@
 export PLATFORM    = asap7
 
+TCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+include $(TCN_ROOT)/syn/parts.mk
+
 # top of the run, the whole block unless a layout part is named
 PART ?=
-export DESIGN_NAME = $(or $(PART),tcn_hdr_top)
+GLUE_OF = $(patsubst %_glue,%,$(filter %_glue,$(PART)))
+export DESIGN_NAME = $(or $(GLUE_OF),$(PART),tcn_hdr_top)
 
-TCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# A part named <module>_glue is the module's own logic. Every part and glue module below it is
+# a black box, whose instances synthesis replaces by ports of the part.
+ifneq ($(GLUE_OF),)
+export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(PNR_PARTS)))
+export SYNTH_CANONICALIZE_TCL = $(TCN_ROOT)/syn/glue.tcl
+endif
 
 # file list, following nested -f entries
 tcn_files = $(if $(1),$(foreach entry,$(shell sed 's/^-f  */@/' $(TCN_ROOT)/$(1)),$(if $(filter @%,$(entry)),$(call tcn_files,$(entry:@%=%)),$(TCN_ROOT)/$(entry))))
@@ -47,6 +57,7 @@ CORE_UTILIZATION_tcn_job_validate   = 10
 CORE_UTILIZATION_tcn_job_regs       = 35
 CORE_UTILIZATION_tcn_job_queue      = 25
 CORE_UTILIZATION_tcn_ingress_wr_arb = 10
+CORE_UTILIZATION_tcn_out_write_glue = 15
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PART)),45)
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT  ?= 100

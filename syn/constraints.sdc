@@ -11,8 +11,16 @@ set io_min_delay [expr {0.05 * $clk_period}]
 
 set_input_delay -max $io_max_delay -clock $clk_name [all_inputs -no_clocks]
 set_input_delay -min $io_min_delay -clock $clk_name [all_inputs -no_clocks]
-set_output_delay -max $io_max_delay -clock $clk_name [all_outputs]
-set_output_delay -min $io_min_delay -clock $clk_name [all_outputs]
+# A glue part hands its gated clocks to the black boxes through output ports named after their
+# clk_i pins. These are clock pins of the neighbouring parts, so they take no output delay.
+set data_outputs {}
+foreach port [all_outputs] {
+  if { ![string match *__clk_i [get_name $port]] } {
+    lappend data_outputs $port
+  }
+}
+set_output_delay -max $io_max_delay -clock $clk_name $data_outputs
+set_output_delay -min $io_min_delay -clock $clk_name $data_outputs
 
 set reset_untimed [expr { [info exists ::env(RESET_UNTIMED)] && $::env(RESET_UNTIMED) }]
 

@@ -46,7 +46,12 @@ set core [$block getCoreArea]
 set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
 
 set report [open $report_file w]
-puts $report "part $::env(DESIGN_NAME)"
+# a glue part keeps its own name, its top is the module it belongs to
+if { [env_var_exists_and_non_empty PART] } {
+  puts $report "part $::env(PART)"
+} else {
+  puts $report "part $::env(DESIGN_NAME)"
+}
 puts $report "cells $cells"
 puts $report [format "cell_area %.1f" $cell_area]
 puts $report "macros $macros"

@@ -83,7 +83,8 @@ def part_row(work, part):
             if slacks[key] < 0:
                 misses.append(f"{key} {slacks[key]:.1f} ps")
 
-    drc = drc_count(base / "logs/asap7" / part / "base/5_2_route.log")
+    design = part.removesuffix("_glue")
+    drc = drc_count(base / "logs/asap7" / design / "base/5_2_route.log")
     if drc != 0:
         misses.append(f"{drc} DRC violations")
 
