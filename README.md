@@ -236,10 +236,10 @@ the power left is that of the logic on the free clock:
 
 The block is laid out in parts with the stock flow. Every unit is larger
 than one run may be on the 8-core, 24 GB build machine next to other work
-(about 35,000 cells), so each part is a submodule of a unit, listed by
-`PNR_PARTS` in `syn/pnr.mk`. `make pnr PART=<module>` synthesizes, places,
-builds the clock tree for and routes one part in `build/pnr/<module>`, then
-reports it. `make pnr` runs every part in turn, and `make pnr-report`
+(about 35,000 cells), so each part is a submodule of a unit or the unit
+top's own logic, listed by `PNR_PARTS` in `syn/parts.mk`.
+`make pnr PART=<part>` synthesizes, places, builds the clock tree for and
+routes one part in `build/pnr/<part>`, then reports it. `make pnr` runs every part in turn, and `make pnr-report`
 prints one row for each part run so far.
 
 A run takes the configuration and constraints of `make synth` with the part
@@ -254,8 +254,8 @@ the 2.60 ns clock on `clk_i`. In the block each part sits behind its unit's
 clock gate and next to other parts, so a run sees neither the gate's
 insertion delay nor the real delays of its neighbours. Every part has its
 default parameters in the block (`tcn_out_axi_wr` is given values equal to
-its defaults), so no part needs parameters of its own. The logic in the unit tops (clock gates, FIFOs and
-registers between submodules) and in `tcn_hdr_top` belongs to no part.
+its defaults), so no part needs parameters of its own. The logic of each
+unit top is a glue part of its own, described below.
 
 The constraints make `rst_ni` a false path only when `RESET_UNTIMED` is 1,
 which `make synth` sets because the reset net has no buffer tree before
@@ -275,47 +275,78 @@ the tool's default activity, for comparing parts only.
 
 ### Parts
 
-Synthesized alone by the flow, `tcn_job_ctrl` has 88,689 cells and
-`tcn_tile_fetch` 76,110. The other units hold 8,416 to 15,184 flops and
-clock gates each and were split without synthesizing them whole. Cells are
-standard cells after the flow's synthesis of the part alone, and slack is
-the part's worst setup endpoint in `make synth` of the whole block.
-`tcn_merge_weight` and `tcn_dn_filter` have one instance per lane, and one
-run covers both. The figures of this table come from the RTL before the
-register files were packed, when the block had 222 macros, and the parts
-held all of them.
+Cells are standard cells after the flow's synthesis of the part alone on
+the current RTL, and macros are counted apart. Slack is the part's worst
+setup endpoint in `make synth` of the whole block on an earlier RTL, and
+the glue parts have none yet. `tcn_merge_weight` and `tcn_dn_filter`
+have one instance per lane, and one run covers both. The parts hold 193
+macros.
+
+A part named `<unit>_glue` holds the logic of a unit top that lies in no
+submodule: the clock gate, the FIFOs, the job settings and the registers
+between submodules. Its run synthesizes the unit top with every other part
+and unit black-boxed (`SYNTH_BLACKBOXES`), and a hook of the canonicalize
+step (`syn/glue.tcl` with `syn/glue.py`) replaces the black-box instances by
+ports. A bit becomes a port only where a black box meets the unit's own
+logic, so wires between two parts, and between a part and a port of the
+unit, stay outside. The ports are listed in `glue_ports.txt` with the
+synthesis reports. A gated clock leaves the part through an output named
+`<instance>__clk_i`, which takes no output delay. `clk_i` and `rst_ni` stay
+ports even where the glue has no flops (`tcn_job_ctrl_glue`).
+`tcn_hdr_top` only connects the units, so it has no glue part. The front end
+cannot black-box a module with a type parameter, so `tcn_fifo` always stays
+inside.
+
+`tcn_out_write_glue` was taken through floorplan and placement with 2
+threads. Its 1,175 ports take a core utilization of 15%, and the worst setup
+slack after detailed placement is 574 ps.
+
+`tcn_job_queue`, `tcn_out_curve`, `tcn_me_search` and `tcn_fetch_window` are
+above the limit, and `tcn_merge_drain` and `tcn_me_reader` are just at it.
+Below `tcn_me_search` and `tcn_fetch_window` there are only RAM wrappers,
+FIFOs and the arithmetic of `tcn_me_sad` (7,565 cells) and `tcn_me_compare`
+(3,203 cells). With those black-boxed, `tcn_me_search` keeps 55,266 cells
+and `tcn_fetch_window` with its row store black-boxed keeps 48,335, so these
+two stay whole parts.
 
 | Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
 | tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | passed |
-| tcn_merge_accum | tcn_merge | 7,272 | 16 | 767 | passed |
-| tcn_fetch_axi_rd | tcn_tile_fetch | 12,108 | 4 | 768 | running |
+| tcn_merge_accum | tcn_merge | 6,766 | 16 | 767 | passed |
+| tcn_fetch_axi_rd | tcn_tile_fetch | 11,635 | 4 | 768 | running |
 | tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
 | tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 895 | not run yet |
-| tcn_me_reader | tcn_motion_est | 31,903 | 8 | 907 | not run yet |
-| tcn_merge_drain | tcn_merge | 35,794 | 2 | 921 | not run yet |
+| tcn_me_reader | tcn_motion_est | 35,448 | 16 | 907 | not run yet |
+| tcn_merge_drain | tcn_merge | 35,993 | 2 | 921 | not run yet |
 | tcn_dn_window | tcn_denoise | 29,819 | 0 | 927 | not run yet |
 | tcn_dn_filter | tcn_denoise | 10,058 | 0 | 928 | not run yet |
-| tcn_ingress_pyramid | tcn_ingress | 34,275 | 27 | 934 | not run yet |
+| tcn_ingress_pyramid | tcn_ingress | 31,921 | 22 | 934 | not run yet |
 | tcn_job_queue | tcn_job_ctrl | 76,189 | 0 | 946 | over the limit, not run |
-| tcn_me_search | tcn_motion_est | 69,081 | 10 | 984 | over the limit, not run |
+| tcn_me_search | tcn_motion_est | 67,321 | 10 | 984 | over the limit, not run |
 | tcn_fetch_sched | tcn_tile_fetch | 10,859 | 0 | 993 | passed |
-| tcn_fetch_window | tcn_tile_fetch | 54,525 | 36 | 993 | over the limit, not run |
-| tcn_me_sched | tcn_motion_est | 8,935 | 24 | 1,005 | not run yet |
-| tcn_ingress_defect | tcn_ingress | 16,296 | 14 | 1,006 | not run yet |
-| tcn_out_rect | tcn_out_write | 10,192 | 3 | 1,023 | not run yet |
+| tcn_fetch_window | tcn_tile_fetch | 53,697 | 36 | 993 | over the limit, not run |
+| tcn_me_sched | tcn_motion_est | 8,789 | 6 | 1,005 | not run yet |
+| tcn_ingress_defect | tcn_ingress | 16,282 | 14 | 1,006 | not run yet |
+| tcn_out_rect | tcn_out_write | 9,631 | 3 | 1,023 | not run yet |
 | tcn_out_curve | tcn_out_write | 69,399 | 0 | 1,028 | over the limit, not run |
-| tcn_ingress_pack | tcn_ingress | 5,927 | 3 | 1,074 | not run yet |
+| tcn_ingress_pack | tcn_ingress | 5,302 | 3 | 1,074 | not run yet |
 | tcn_job_regs | tcn_job_ctrl | 12,958 | 0 | 1,137 | not run yet |
-| tcn_out_axi_wr | tcn_out_write | 11,061 | 3 | 1,238 | not run yet |
+| tcn_out_axi_wr | tcn_out_write | 10,308 | 3 | 1,238 | not run yet |
 | tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,242 | not run yet |
 | tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,263 | not run yet |
-| tcn_merge_window | tcn_merge | 24,105 | 24 | 1,283 | not run yet |
+| tcn_merge_window | tcn_merge | 19,510 | 24 | 1,283 | not run yet |
 | tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,307 | passed |
 | tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,660 | passed |
 | tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | passed |
-| tcn_dn_store | tcn_denoise | 12,771 | 48 | 1,766 | not run yet |
+| tcn_dn_store | tcn_denoise | 11,891 | 34 | 1,766 | not run yet |
 | tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | passed |
+| tcn_job_ctrl_glue | tcn_job_ctrl | 212 | 0 | - | not run yet |
+| tcn_ingress_glue | tcn_ingress | 773 | 0 | - | not run yet |
+| tcn_motion_est_glue | tcn_motion_est | 1,178 | 0 | - | not run yet |
+| tcn_tile_fetch_glue | tcn_tile_fetch | 2,190 | 0 | - | not run yet |
+| tcn_merge_glue | tcn_merge | 11,318 | 0 | - | not run yet |
+| tcn_denoise_glue | tcn_denoise | 7,261 | 0 | - | not run yet |
+| tcn_out_write_glue | tcn_out_write | 1,865 | 0 | - | placed only |
 
 ### Results
 
