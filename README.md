@@ -297,9 +297,11 @@ ports even where the glue has no flops (`tcn_job_ctrl_glue`).
 cannot black-box a module with a type parameter, so `tcn_fifo` always stays
 inside.
 
-`tcn_out_write_glue` was taken through floorplan and placement with 2
-threads. Its 1,175 ports take a core utilization of 15%, and the worst setup
-slack after detailed placement is 574 ps.
+`tcn_out_write_glue` and `tcn_merge_glue` were taken through floorplan and
+placement with 2 threads. The 1,175 ports of `tcn_out_write_glue` take a
+core utilization of 15%, and its worst setup slack after detailed placement
+is 574 ps. The 5,313 ports of `tcn_merge_glue` take 4%, and its worst setup
+slack is 521 ps.
 
 `tcn_job_queue`, `tcn_out_curve`, `tcn_me_search` and `tcn_fetch_window` are
 above the limit, and `tcn_merge_drain` and `tcn_me_reader` are just at it.
@@ -344,7 +346,7 @@ two stay whole parts.
 | tcn_ingress_glue | tcn_ingress | 773 | 0 | - | not run yet |
 | tcn_motion_est_glue | tcn_motion_est | 1,178 | 0 | - | not run yet |
 | tcn_tile_fetch_glue | tcn_tile_fetch | 2,190 | 0 | - | not run yet |
-| tcn_merge_glue | tcn_merge | 11,318 | 0 | - | not run yet |
+| tcn_merge_glue | tcn_merge | 11,318 | 0 | - | placed only |
 | tcn_denoise_glue | tcn_denoise | 7,261 | 0 | - | not run yet |
 | tcn_out_write_glue | tcn_out_write | 1,865 | 0 | - | placed only |
 
