@@ -198,7 +198,9 @@ module tcn_me_search
   assign alt_even_row = alt_row[ROW_W-1:1] + HalfW'(alt_row[0]);
 
   // reference rows in two banks, so the next block can load during this search. a G2 or G3
-  // row pair shares an address, the even row in the low lanes.
+  // row pair shares an address, the even row in the low lanes. Each RAM is 4,096 bits, the
+  // most the wrapper keeps in flops, so a macro is asked for to avoid 8,192 flops and their
+  // read multiplexers.
   assign ref_write = write_i && write_ref_i;
   assign ref_waddr = write_wide_i ? HalfW'(write_row_i) : HalfW'(write_row_i[ROW_W-1:1]);
   assign ref_raddr = {search_q.ref_bank, step_q};
@@ -206,6 +208,7 @@ module tcn_me_search
   tcn_sram_1r1w #(
       .DEPTH    (2 * LANES),
       .WIDTH    (HALF_LANES * GRAY_W),
+      .MACRO    (1'b1),
       .READ_HOLD(1'b0)
   ) u_ref_low (
       .clk_i  (clk_i),
@@ -221,6 +224,7 @@ module tcn_me_search
   tcn_sram_1r1w #(
       .DEPTH    (2 * LANES),
       .WIDTH    (HALF_LANES * GRAY_W),
+      .MACRO    (1'b1),
       .READ_HOLD(1'b0)
   ) u_ref_high (
       .clk_i  (clk_i),
