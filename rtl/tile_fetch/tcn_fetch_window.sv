@@ -86,6 +86,8 @@ module tcn_fetch_window
   logic                                                                            out_fifo_ready;
   logic                                                                            take;
   tcn_win_beat_t                                                                   beat;
+  logic           [          WIN_PX_PER_BEAT-1:0][  WIN_COL_W-1:0]                 lane_column;
+  logic           [          WIN_PX_PER_BEAT-1:0]                                  lane_valid;
   logic                                                                            pipeline_empty;
 
   assign pipeline_empty = (buffer_busy_q == '0) && !out_valid_q && !read_q;
@@ -291,16 +293,21 @@ module tcn_fetch_window
   assign aligned  = row_bits[{3'b0, cmd_q.shift, 3'b0}+:WIN*PIX_W];
 
   // column select
+  // the beat picks each lane's column index ahead of the pixel multiplexer, so that one
+  // pixel multiplexer is built per lane rather than one per window column
   always_comb begin
     beat.frame = cmd_q.frame;
     beat.last  = out_last_row_q && (out_beat_q == ROW_BEATS_W'(ROW_BEATS - 1));
     for (int k = 0; k < WIN_PX_PER_BEAT; k++) begin
-      beat.px[k] = '0;
+      lane_column[k] = '0;
+      lane_valid[k]  = 1'b0;
       for (int b = 0; b < ROW_BEATS; b++) begin
         if (out_beat_q == ROW_BEATS_W'(b) && (b * WIN_PX_PER_BEAT + k) < WIN) begin
-          beat.px[k] = pixels_q[column_q[b*WIN_PX_PER_BEAT+k]];
+          lane_column[k] = column_q[b*WIN_PX_PER_BEAT+k];
+          lane_valid[k]  = 1'b1;
         end
       end
+      beat.px[k] = lane_valid[k] ? pixels_q[lane_column[k]] : '0;
     end
   end
 
