@@ -25,7 +25,7 @@ Features not complete
        slack 91 ps in ``tcn_ingress_stream``, worst hold slack 13 ps), and
        their figures are in the layout section of the README. The other 22
        parts have not been laid out. Three of them are above the limit:
-       ``tcn_job_queue`` (76,189 cells), ``tcn_me_search`` (69,081) and
+       ``tcn_job_queue`` (51,726 cells), ``tcn_me_search`` (69,081) and
        ``tcn_fetch_window`` (54,525). They need a run alone on the machine
        or a split one level further down. ``tcn_out_curve`` had 69,399
        cells with its banks in flops. With the banks in four register

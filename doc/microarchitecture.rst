@@ -597,11 +597,14 @@ banks have gates of their own, opened only in the cycles that write them:
    * - descriptor checker
      - from the push request until the result
 
-Each gated register keeps its own write enable as well, so the gate only
-removes clock power. The queue entries stay registers rather than a memory,
-so the curve-bank lock reads the bank and curve bits of every entry in the
-same cycle, and a staging write right after a push cannot reach the entry
-it filled. ``tcn_gated_bank_checker`` asserts that no bank changes in a cycle
+The queue entries and the shadow sets have no write enable apart from their
+gate, which opens in the cycle they load. ASAP7 has no enable flop, and an
+inner enable would add a hold multiplexer to every bit. The other gated
+registers keep their own write enables, and there the gate only removes
+clock power. The queue entries stay registers rather than a memory, so the
+curve-bank lock reads the bank and curve bits of every entry in the same
+cycle, and a staging write right after a push cannot reach the entry it
+filled. ``tcn_gated_bank_checker`` asserts that no bank changes in a cycle
 after its gate enable was low. It watches the pyramid builder's control
 state, pipeline registers and writer flags in the same way.
 

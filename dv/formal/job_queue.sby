@@ -16,9 +16,12 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top tcn_job_queue_formal tcn_pkg.sv tcn_clock_gate_open.sv tcn_job_queue.sv tcn_job_queue_formal.sv
+read_slang --top tcn_job_queue_formal tcn_pkg.sv tcn_clock_gate.sv tcn_job_queue.sv tcn_job_queue_formal.sv
 prep -top tcn_job_queue_formal
 flatten
+# the entry and shadow flops have no enable besides their clock gate, so each gate becomes an enable on the ungated clock
+simplemap t:$logic_and
+formalff -declockgate
 memory_map
 opt
 splitcells
@@ -26,6 +29,6 @@ opt_clean
 
 [files]
 ../../rtl/pkg/tcn_pkg.sv
-tcn_clock_gate_open.sv
+../../rtl/lib/sim/tcn_clock_gate.sv
 ../../rtl/job_ctrl/tcn_job_queue.sv
 tcn_job_queue_formal.sv

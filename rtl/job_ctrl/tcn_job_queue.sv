@@ -204,11 +204,10 @@ module tcn_job_queue
         .clk_o    (entry_clk)
     );
 
+    // the gate carries the write enable, so the flops need no hold path
     always_ff @(posedge entry_clk) begin
-      if (entry_write[i]) begin
-        entry_desc_q   <= staging_i;
-        entry_layout_q <= layout_i;
-      end
+      entry_desc_q   <= staging_i;
+      entry_layout_q <= layout_i;
     end
 
     assign entry_desc[i]     = entry_desc_q;
@@ -290,7 +289,7 @@ module tcn_job_queue
   always_ff @(posedge ingest_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ingest_job_q <= '0;
-    end else if (ingest_start) begin
+    end else begin
       ingest_job_q.tag    <= ingest_next_q;
       ingest_job_q.desc   <= entry_desc[ingest_next_q];
       ingest_job_q.layout <= entry_layout[ingest_next_q];
@@ -307,7 +306,7 @@ module tcn_job_queue
   always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_job_q <= '0;
-    end else if (merge_start) begin
+    end else begin
       merge_job_q.tag    <= head_q;
       merge_job_q.desc   <= entry_desc[head_q];
       merge_job_q.layout <= entry_layout[head_q];

@@ -298,7 +298,7 @@ held all of them.
 | tcn_dn_window | tcn_denoise | 29,819 | 0 | 927 | not run yet |
 | tcn_dn_filter | tcn_denoise | 10,058 | 0 | 928 | not run yet |
 | tcn_ingress_pyramid | tcn_ingress | 34,275 | 27 | 934 | not run yet |
-| tcn_job_queue | tcn_job_ctrl | 76,189 | 0 | 946 | over the limit, not run |
+| tcn_job_queue | tcn_job_ctrl | 51,726 | 0 | 946 | over the limit, not run |
 | tcn_me_search | tcn_motion_est | 69,081 | 10 | 984 | over the limit, not run |
 | tcn_fetch_sched | tcn_tile_fetch | 10,859 | 0 | 993 | passed |
 | tcn_fetch_window | tcn_tile_fetch | 54,525 | 36 | 993 | over the limit, not run |
