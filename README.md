@@ -324,7 +324,7 @@ two stay whole parts.
 | tcn_dn_window | tcn_denoise | 29,819 | 0 | 927 | not run yet |
 | tcn_dn_filter | tcn_denoise | 10,058 | 0 | 928 | not run yet |
 | tcn_ingress_pyramid | tcn_ingress | 31,921 | 22 | 934 | not run yet |
-| tcn_job_queue | tcn_job_ctrl | 76,189 | 0 | 946 | over the limit, not run |
+| tcn_job_queue | tcn_job_ctrl | 51,726 | 0 | 946 | over the limit, not run |
 | tcn_me_search | tcn_motion_est | 67,321 | 10 | 984 | over the limit, not run |
 | tcn_fetch_sched | tcn_tile_fetch | 10,859 | 0 | 993 | passed |
 | tcn_fetch_window | tcn_tile_fetch | 53,697 | 36 | 993 | over the limit, not run |
