@@ -396,7 +396,8 @@ module tcn_me_reader
   end
 
   // kept beats are read for the row being received, so the data is ready in
-  // the cycle its row is extracted.
+  // the cycle its row is extracted. no read is enabled while idle, because the load
+  // register has no reset and its reuse bit is unknown until the first load.
   tcn_sram_1r1w #(
       .DEPTH    (MAX_FRAMES * KeptRows),
       .WIDTH    (KeptW),
@@ -407,7 +408,7 @@ module tcn_me_reader
       .wlane_i(1'b1),
       .waddr_i({load_q.frame, kept_write_base_q + KeptRowW'(extract_row_q)}),
       .wdata_i(kept_wdata),
-      .re_i   (load_q.reuse),
+      .re_i   (load_q.reuse && !load_ready_o),
       .raddr_i({load_q.frame, kept_read_base_q + KeptRowW'(rows_received_q)}),
       .rdata_o(kept_rdata)
   );

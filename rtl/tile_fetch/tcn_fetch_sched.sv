@@ -443,7 +443,6 @@ module tcn_fetch_sched
       row_offset_q <= 29'(HEIGHT_W'(row_lo_q)) * 29'(raw_stride_q);
     end
     if (state_q == StGeometry4 && window_room) begin
-      row_addr_q          <= frame_base_q + AXI_ADDR_W'(row_offset_q);
       burst_offset_q      <= read_first;
       burst_remaining_q   <= RunW'(read_last - read_first + 1'b1);
       row_first_q         <= read_first;
@@ -461,11 +460,22 @@ module tcn_fetch_sched
         burst_offset_q    <= burst_offset_q + BEAT_INDEX_W'(page_left);
         burst_remaining_q <= burst_remaining_q - RunW'(page_left);
       end else begin
-        row_addr_q        <= row_addr_q + AXI_ADDR_W'(raw_stride_q);
         burst_offset_q    <= row_first_q;
         burst_remaining_q <= row_beats_q;
         row_id_q          <= row_id_q + 1'b1;
       end
+    end
+  end
+
+  // reset although every job loads it before use, because the synthesized load also reads the
+  // old value and an unknown one then reaches the read address in gate-level simulation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_addr_q <= '0;
+    end else if (state_q == StGeometry4 && window_room) begin
+      row_addr_q <= frame_base_q + AXI_ADDR_W'(row_offset_q);
+    end else if (req_valid_o && req_ready_i && !page_split) begin
+      row_addr_q <= row_addr_q + AXI_ADDR_W'(raw_stride_q);
     end
   end
 
