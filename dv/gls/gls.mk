@@ -10,13 +10,18 @@ GLS_TIME = /usr/bin/time -v
 # random to load the flops without a reset with random values before reset, x to leave them unknown
 GLS_START ?= random
 GLS_SEED ?= $(SEED)
+# globs of flops without a reset that start at 0 in either mode, as if they had a reset
+GLS_ZERO ?=
+GLS_INIT_FLAGS = --seed $(GLS_SEED) $(foreach pattern,$(GLS_ZERO),--zero '$(pattern)')
 ifeq ($(GLS_START),random)
 GLS_INIT = $(GLS_WORK)/flop_init.sv
-GLS_ROOTS = -s tb_gls -s tcn_gls_flop_init
+else ifneq ($(strip $(GLS_ZERO)),)
+GLS_INIT = $(GLS_WORK)/flop_init.sv
+GLS_INIT_FLAGS += --unknown
 else
 GLS_INIT =
-GLS_ROOTS = -s tb_gls
 endif
+GLS_ROOTS = -s tb_gls $(if $(GLS_INIT),-s tcn_gls_flop_init)
 
 .PHONY: gls gls-rtl
 
@@ -28,7 +33,7 @@ gls:
 	@test -n "$(wildcard $(GLS_CELL_DIR)/*RVT*.v)" || { echo "gls: no ASAP7 cell models in $(GLS_CELL_DIR)"; exit 1; }
 	rm -rf $(GLS_WORK)/case && mkdir -p $(GLS_WORK)/case
 	$(PYTHON) dv/model/gen_case.py $(GLS_CASE) $(GLS_WORK)/case
-	$(if $(GLS_INIT),$(PYTHON) dv/gls/flop_init.py --seed $(GLS_SEED) $(GLS_NETLIST) $(GLS_INIT))
+	$(if $(GLS_INIT),$(PYTHON) dv/gls/flop_init.py $(GLS_INIT_FLAGS) $(GLS_NETLIST) $(GLS_INIT))
 	$(PYTHON) dv/gls/flop_delay.py $(GLS_NETLIST) $(GLS_WORK)/netlist.v
 	$(GLS_TIME) -o $(GLS_WORK)/compile.time $(IVERILOG) -g2012 $(GLS_ROOTS) -o $(GLS_WORK)/tb_gls.vvp -f dv/gls/tb.f -f dv/gls/macros.f $(GLS_INIT) $(GLS_WORK)/netlist.v $(GLS_CELLS) > $(GLS_WORK)/compile.log 2>&1 || (tail -30 $(GLS_WORK)/compile.log; exit 1)
 	@$(call gls_usage,compile)

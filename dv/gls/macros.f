@@ -1,3 +1,5 @@
++define+TCN_RAM_MODEL=tcn_gls_ram
++define+TCN_REGFILE_MODEL=tcn_gls_regfile
 dv/gls/tcn_gls_ram.sv
 dv/gls/tcn_gls_regfile.sv
-dv/gls/tcn_gls_macros.sv
+dv/unit/lib/tcn_macros.sv

@@ -1,26 +1,26 @@
 `timescale 1ps / 1ps
 
 module tcn_gls_ram #(
-    parameter int Depth = 256,
-    parameter int Width = 32
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 32
 ) (
     input  logic                     clk,
     input  logic                     ce_in,
     input  logic                     we_in,
-    input  logic [$clog2(Depth)-1:0] addr_in,
-    input  logic [        Width-1:0] wd_in,
-    output logic [        Width-1:0] rd_out
+    input  logic [$clog2(DEPTH)-1:0] addr_in,
+    input  logic [        WIDTH-1:0] wd_in,
+    output logic [        WIDTH-1:0] rd_out
 );
 
-  logic [Width-1:0] mem[Depth];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // The inputs are sampled 1 ps late, so that a flop that switches in the same time step as the
   // clock edge cannot race the macro. In a zero-delay netlist they hold the value they had before
   // the edge.
   logic ce_held;
   logic we_held;
-  logic [$clog2(Depth)-1:0] addr_held;
-  logic [Width-1:0] wd_held;
+  logic [$clog2(DEPTH)-1:0] addr_held;
+  logic [WIDTH-1:0] wd_held;
 
   assign #1 ce_held   = ce_in;
   assign #1 we_held   = we_in;

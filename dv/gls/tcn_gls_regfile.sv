@@ -1,29 +1,29 @@
 `timescale 1ps / 1ps
 
 module tcn_gls_regfile #(
-    parameter int Depth = 128,
-    parameter int Width = 64
+    parameter int DEPTH = 128,
+    parameter int WIDTH = 64
 ) (
     input  logic                     wclk,
     input  logic                     wen_in,
-    input  logic [$clog2(Depth)-1:0] waddr_in,
-    input  logic [        Width-1:0] wdata_in,
-    input  logic [        Width-1:0] wmask_in,
+    input  logic [$clog2(DEPTH)-1:0] waddr_in,
+    input  logic [        WIDTH-1:0] wdata_in,
+    input  logic [        WIDTH-1:0] wmask_in,
     input  logic                     rclk,
     input  logic                     ren_in,
-    input  logic [$clog2(Depth)-1:0] raddr_in,
-    output logic [        Width-1:0] rdata_out
+    input  logic [$clog2(DEPTH)-1:0] raddr_in,
+    output logic [        WIDTH-1:0] rdata_out
 );
 
-  logic [Width-1:0] mem[Depth];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // inputs are sampled 1 ps late, as in tcn_gls_ram
   logic wen_held;
-  logic [$clog2(Depth)-1:0] waddr_held;
-  logic [Width-1:0] wdata_held;
-  logic [Width-1:0] wmask_held;
+  logic [$clog2(DEPTH)-1:0] waddr_held;
+  logic [WIDTH-1:0] wdata_held;
+  logic [WIDTH-1:0] wmask_held;
   logic ren_held;
-  logic [$clog2(Depth)-1:0] raddr_held;
+  logic [$clog2(DEPTH)-1:0] raddr_held;
 
   assign #1 wen_held   = wen_in;
   assign #1 waddr_held = waddr_in;

@@ -5,4 +5,5 @@ rtl/lib/asap7/tcn_sram_pkg.sv
 rtl/lib/asap7/tcn_sram_1p.sv
 rtl/lib/asap7/tcn_sram_1r1w.sv
 dv/unit/lib/tcn_macro_models.sv
+dv/unit/lib/tcn_macros.sv
 dv/unit/lib/tb_lib.sv
