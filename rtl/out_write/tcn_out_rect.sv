@@ -284,10 +284,22 @@ module tcn_out_rect
     end
   end
 
+  // reset although every rectangle loads it before use, because the synthesized load also reads
+  // the old value and an unknown one then reaches the write address in gate-level simulation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      address_q <= '0;
+    end else if (start) begin
+      address_q <= next_address_q;
+    end else if (px_take) begin
+      address_q <= row_end ? next_row_address
+                 : address_q + (narrow_i ? AXI_ADDR_W'(LaneBytes) : AXI_ADDR_W'(2 * LaneBytes));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start) begin
       row_address_q <= next_address_q;
-      address_q     <= next_address_q;
       pairs_q       <= next_pairs_q;
       pairs_left_q  <= next_pairs_q;
       rows_left_q   <= next_height_q;
@@ -296,11 +308,9 @@ module tcn_out_rect
     end else if (px_take) begin
       if (row_end) begin
         row_address_q <= next_row_address;
-        address_q     <= next_row_address;
         pairs_left_q  <= pairs_q;
         rows_left_q   <= rows_left_q - 1'b1;
       end else begin
-        address_q <= address_q + (narrow_i ? AXI_ADDR_W'(LaneBytes) : AXI_ADDR_W'(2 * LaneBytes));
         pairs_left_q <= pairs_left_q - 1'b1;
       end
       if (!beat_done) begin
