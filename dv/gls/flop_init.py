@@ -86,7 +86,8 @@ def main():
     lines += ["  end", "", "endmodule", ""]
     Path(args.output).write_text("\n".join(lines))
     zeros = sum(value is not None for _, value in flops)
-    print(f"{len(flops)} flops without a reset on {len(clocks)} clock nets loaded, {zeros} of them at 0")
+    rest = "" if args.unknown else f", {len(flops) - zeros} at random values"
+    print(f"{len(flops)} flops without a reset on {len(clocks)} clock nets: {zeros} at 0{rest}")
 
 
 if __name__ == "__main__":

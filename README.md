@@ -352,52 +352,69 @@ testbench's own models of the RAM macros. `GLS_NETLIST` selects another
 netlist, and the target fails when the netlist is missing. The testbench
 plays `dv/gls/gls_merge.json` from the reference model: a 64x64 two-frame
 video job at gains 1 and 2 with a clipped highlight and statistics on,
-without alignment, which takes 7,673 cycles on the RTL. It requires every
-valid, ready and `irq_o` output to be known in every cycle after reset,
-and the memory image and output image to match the model bit for bit
-([verification](dv/README.rst) lists its checks). `make gls-rtl` runs the
-same testbench and case on the RTL in Verilator, where it passes in about a
-minute.
+without alignment, which takes 7,670 cycles on the RTL. It requires every
+valid, ready, `irq_o` and AXI handshake output to be known in every cycle
+after reset, and the memory image, output image and statistics to match the
+model bit for bit ([verification](dv/README.rst) lists its checks). `make
+gls-rtl` runs the same testbench and case on the RTL in Verilator, where it
+passes in about a minute.
 
 Flops without a reset start at random values, as in silicon, and flops with
 a reset and the macro contents start unknown. `GLS_START=x` starts every
-flop unknown. The run takes one core. The random start was run on the
-netlist of `make synth` before the fix below (589,664 cells), and the
-unknown start on an earlier netlist of 597,265 cells.
+flop unknown. `GLS_ZERO` lists patterns of flop names that start at 0 in
+either mode, which stands in for a reset on them until the next synthesis.
+The run takes one core. Both starts were run on the netlist of `make synth`
+with the fetch window fix below (590,104 cells), which predates the three
+changes for the unknown start, so the unknown start was run with
+`GLS_ZERO` set as given below.
 
 | Start | Compile | Simulation | Result |
 |---|---|---|---|
-| Random in flops without a reset | 1 min 9 s, 6.4 GB | 4 min 59 s, 2.2 GB, to cycle 5,597 | Fails. Handshakes known to the end, but the first output row has a wrong byte in pixel (1, 0) and the second row has unknown pixels |
-| Unknown in every flop | 1 min 32 s, 6.4 GB | 5 min 38 s, 2.3 GB, to cycle 4,483 | Fails. Handshakes known through reset and ingest, both frames written as the model's, then an unknown bit in the first read address of the merge |
+| Random in flops without a reset | 1 min 29 s, 6.4 GB | 10 min 37 s, 2.2 GB | Passes in 7,672 cycles, handshakes known throughout, output image and statistics as the model's |
+| Unknown in every flop, with `GLS_ZERO` as below | 1 min 13 s, 6.3 GB | 11 min 3 s, 2.2 GB | Passes in 7,671 cycles, handshakes known from the end of reset, output image and statistics as the model's |
 
-The wrong and unknown output pixels came from a mismatch between the
-netlist and the RTL in the fetch window. The window replicates the frame
-edges in `source_row` and `source_column`, which returned `coord_t'(y[0])`
-or `coord_t'(x[0])` for a coordinate before the first row or column. A
-bit-select is unsigned, so Icarus and Verilator zero-extend it and window
-row -1 reads frame row 1. Inside a function, the synthesis front end
-(`read_slang`) sign-extends it, so the netlist read row -1 instead. In the
-first window of the second frame the row identifier became 35, which was
-never written, and unknown pixels entered `u_merge.u_window`. The far edges
-used the same construct. The functions now mask the parity (`y & 1`), which
-`read_slang` synthesizes as simulated.
+```
+make gls GLS_NETLIST=<netlist>
+make gls GLS_NETLIST=<netlist> GLS_START=x
+make gls GLS_NETLIST=<netlist> GLS_START=x GLS_ZERO='u_tile_fetch.u_sched.row_addr_q* u_out_write.u_rect.address_q* u_motion_est.u_reader.load_q[0]*'
+```
 
-The fix has not been through `make gls`, because that needs a new `make
-synth` of the whole block, about an hour. The fetch window alone, after the
-fix, was synthesized once by hand with Yosys and `read_slang` to generic
-gates (its RAMs kept behavioural) and passed the fetch unit testbench in
-place of its RTL. Synthesized the same way, the window before the fix fails
-that testbench at the first replicated row. The synthesis, timing and power figures above are from
-the RTL before the fix, which differs from the current RTL in these four
-expressions only.
+The last line is for a netlist of the RTL before these changes. A netlist
+of the current RTL needs no `GLS_ZERO`. Its flops of these registers have a
+reset, so the patterns match nothing and `flop_init.py` stops with an
+error.
 
-The unknown address bit is gate-level pessimism. Bit 23 of the fetch
-scheduler's `row_addr_q` has no reset, and the synthesized logic that loads
-it also reads its old value on paths that cancel, so an unknown old value
-survives a load that a 0 or a 1 would not. The motion estimator's reader
-also enables the read of its kept-beats RAM from `load_q.reuse`, which is
-never loaded in a job without alignment, so that read enable is unknown.
+An earlier netlist failed both starts with wrong and unknown output pixels
+from a mismatch between the netlist and the RTL in the fetch window. The
+window replicates the frame edges in `source_row` and `source_column`,
+which returned `coord_t'(y[0])` or `coord_t'(x[0])` for a coordinate before
+the first row or column. A bit-select is unsigned, so Icarus and Verilator
+zero-extend it and window row -1 reads frame row 1. Inside a function, the
+synthesis front end (`read_slang`) sign-extends it, so the netlist read row
+-1 instead and, in the first window of the second frame, a store row that
+was never written. The functions now mask the parity (`y & 1`), which
+`read_slang` synthesizes as simulated, and the netlist above passes.
+
+The unknown start also stopped at gate-level pessimism. Two registers
+without a reset are loaded before use, but their synthesized load logic
+also reads the old value on paths that cancel, so an unknown old value
+survives a load that a 0 or a 1 would not. Each now has a reset.
+
+| Register | Where the unknown value appeared |
+|---|---|
+| `u_tile_fetch.u_sched.row_addr_q` | bit 23 of the first merge read address (cycle 4,483 of an earlier netlist) |
+| `u_out_write.u_rect.address_q` | bits 26, 38 and 39 of the first AW address (cycle 5,578) |
+
+The motion estimator's reader also enabled the read of its kept-beats RAM
+from `load_q.reuse`, which is never loaded in a job without alignment, so
+the RAM was clocked with an unknown enable. The read is now enabled only
+while the reader is out of its idle state.
+
+Other registers without a reset stay unknown through most of the job (a
+dump of every unknown flop was taken at cycle 5,578), but none of them
+reaches an output in it. Among them are the pyramid writers' `burst_address_q`, which only aligned jobs
+load, and the denoiser's row store addresses. A job with alignment or the
+denoiser on has not been run at gate level.
 
 CI does not run `make gls`, because it needs the netlist of `make synth`,
-which runs outside CI. The whole job should take about 8 minutes with
-compilation, judging by the rate of the failing run.
+which runs outside CI.
