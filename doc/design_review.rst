@@ -8,7 +8,7 @@ the move of the denoiser and merge stores into RAM macros added cases 15 to
 19. Cases 20 to 22 concern the RAM wrappers themselves, case 23 was found
 by the idle-gap power measurement, and cases 24 and 25 concern the reach of
 the formal proofs, case 26 concerns the timing constraints of the layout
-runs, and case 27 was found by the gate-level simulation. Each row gives
+runs, and cases 27 and 28 were found by the gate-level simulation. Each row gives
 the failing case, its severity, the change made, and the test that covers it.
 
 .. list-table::
@@ -272,5 +272,19 @@ the failing case, its severity, the change made, and the test that covers it.
      - high
      - The parity is masked (``y & 1``), which both give as simulated.
      - ``unit/tile_fetch`` on the fetch window synthesized to generic gates,
-       run once by hand, which the window before the fix fails. ``make gls``
-       on a netlist with the fix has not been run.
+       run once by hand, which the window before the fix fails, and ``make
+       gls`` on the whole block with the fix, in both starts.
+   * - 28
+     - With every flop unknown at gate level, the first merge read address
+       and the first AW address carried unknown bits, and the estimator
+       reader clocked its kept-beats RAM with an unknown read enable. The
+       synthesized loads of ``row_addr_q`` (fetch scheduler) and
+       ``address_q`` (output rectangle) also read their old values, and the
+       read enable came from ``load_q.reuse``, which a job without
+       alignment never loads. Silicon starts at 0 or 1 and is not affected.
+     - low
+     - Both address registers have a reset, and the kept-beats read is
+       enabled only outside the reader's idle state.
+     - ``make gls GLS_START=x`` on the netlist before the change, with
+       these flops started at 0 (``GLS_ZERO``). The netlist with the change
+       has not been simulated.

@@ -34,17 +34,15 @@ Features not complete
        exists.
    * - Gate-level simulation
      - ``make gls`` runs the synthesized netlist of the whole block in
-       Icarus Verilog, and its two-frame case has not passed. On the last
-       netlist every handshake output stayed known, but the merge output
-       carried wrong and unknown pixels, because the synthesis front end
-       sign-extended a bit-select of a signed coordinate in the fetch
-       window's edge replication, where simulation zero-extends it. The
-       RTL now masks the parity instead. The fixed fetch window passes its
-       unit testbench after synthesis to generic gates, but no netlist of
-       the whole block with the fix has been built or simulated. With
-       every flop unknown, gate-level pessimism puts an unknown bit in the
-       first read address of the merge (bit 23 of the fetch scheduler's
-       ``row_addr_q``, which has no reset).
+       Icarus Verilog on one two-frame case without alignment or the
+       denoiser. On the netlist with the fetch window fix, the case passes
+       with random start values. With every flop unknown it passes only
+       when the fetch scheduler's ``row_addr_q``, the output rectangle's
+       ``address_q`` and the estimator reader's ``load_q.reuse`` start at
+       0, because gate-level pessimism keeps them unknown. The RTL now
+       resets the two registers and no longer reads the third while idle,
+       but no netlist with these changes has been simulated. No case with
+       alignment or the denoiser has been run at gate level.
 
 Targets missed or not measured
 ------------------------------

@@ -393,7 +393,9 @@ zero-extend it and window row -1 reads frame row 1. Inside a function, the
 synthesis front end (`read_slang`) sign-extends it, so the netlist read row
 -1 instead and, in the first window of the second frame, a store row that
 was never written. The functions now mask the parity (`y & 1`), which
-`read_slang` synthesizes as simulated, and the netlist above passes.
+`read_slang` synthesizes as simulated, and the netlist above passes. The
+synthesis, timing and power figures above are from the RTL before this fix
+and before the changes below.
 
 The unknown start also stopped at gate-level pessimism. Two registers
 without a reset are loaded before use, but their synthesized load logic
