@@ -8,9 +8,9 @@ could show, which are cases 1 to 8. A second review of the plan added cases
 macros added cases 15 to 19. Cases 20 to 22 concern the RAM wrappers
 themselves. Case 23 was found by the idle-gap power measurement, cases 24
 and 25 concern the reach of the formal proofs, and case 26 concerns the
-timing constraints of the layout runs. Case 27 was found by the gate-level
-simulation, and case 28 by the byte count of a scene whose blocks move
-independently. Each row gives the failing case, its severity, the change
+timing constraints of the layout runs. Cases 27 and 29 were found by the
+gate-level simulation, and case 28 by the byte count of a scene whose blocks
+move independently. Each row gives the failing case, its severity, the change
 made, and the test, proof or run that covers it. Where a row's test does not
 reach the whole case, the row says so.
 
@@ -287,8 +287,8 @@ reach the whole case, the row says so.
      - high
      - The parity is masked (``y & 1``), which both give as simulated.
      - ``unit/tile_fetch`` on the fetch window synthesized to generic gates,
-       run once by hand, which the window before the fix fails. ``make gls``
-       on a netlist with the fix has not been run.
+       run once by hand, which the window before the fix fails, and ``make
+       gls`` on the whole block with the fix, in both starts.
    * - 28
      - A 1024 x 512 scene whose 256 x 256 blocks each move on their own, so
        that every G2 block searches three distinct seeds. It moved 1.136 of
@@ -305,3 +305,17 @@ reach the whole case, the row says so.
      - AXI bytes of ``align_independent4`` and ``align_independent8``. Both
        cases fail on the vectors of tiles next to block edges, and the
        eight-frame case on its bytes as well.
+   * - 29
+     - With every flop unknown at gate level, the first merge read address
+       and the first AW address carried unknown bits, and the estimator
+       reader clocked its kept-beats RAM with an unknown read enable. The
+       synthesized loads of ``row_addr_q`` (fetch scheduler) and
+       ``address_q`` (output rectangle) also read their old values, and the
+       read enable came from ``load_q.reuse``, which a job without
+       alignment never loads. Silicon starts at 0 or 1 and is not affected.
+     - low
+     - Both address registers have a reset, and the kept-beats read is
+       enabled only outside the reader's idle state.
+     - ``make gls GLS_START=x`` on the netlist before the change, with
+       these flops started at 0 (``GLS_ZERO``). The netlist with the change
+       has not been simulated.
