@@ -46,14 +46,14 @@ The RTL is hand-written SystemVerilog for one clock near 384 MHz on ASAP7.
   merged weight rises. It streams each output rectangle from line buffers,
   a column carry and an 8-row carry in RAM macros, so it filters across
   tile borders without a tile-sized store.
-- A 257-point output curve in two banks, 20-bit or 14-bit output, and
-  per-tile statistics records over a write master with sixteen outstanding
-  IDs.
+- A 257-point output curve in two banks of register files, 20-bit or
+  14-bit output, and per-tile statistics records over a write master with
+  sixteen outstanding IDs.
 - Error capture for SLVERR and DECERR, abort, and a halt that drains every
   outstanding burst before the interrupt.
 - A clock gate on every unit and on the pyramid builder, and on each
-  register bank of the job controller and each curve bank, opened only
-  while it has work or is written.
+  register bank of the job controller and the flag bank of each curve
+  bank, opened only while it has work or is written.
 
 What is missing or short of its target is listed in
 [known issues](doc/known_issues.rst).
@@ -70,8 +70,9 @@ What is missing or short of its target is listed in
 
 ## Building and testing
 
-The flow needs Verilator 5, slang, Yosys with read_slang, eqy, Python 3 with
-NumPy, and OpenROAD-flow-scripts with the ASAP7 platform in `$FLOW_HOME`.
+The flow needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, eqy,
+Icarus Verilog, Python 3 with NumPy, and OpenROAD-flow-scripts with the
+ASAP7 platform in `$FLOW_HOME`.
 
 ```
 make lint    # Verilator -Wall and slang on the simulation and synthesis builds
