@@ -14,6 +14,7 @@ export DESIGN_NAME = $(or $(GLUE_OF),$(PART),tcn_hdr_top)
 ifneq ($(GLUE_OF),)
 export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(PNR_PARTS)))
 export SYNTH_CANONICALIZE_TCL = $(TCN_ROOT)/syn/glue.tcl
+export PRE_CTS_TCL            = $(TCN_ROOT)/syn/cts_pre.tcl
 endif
 
 # file list, following nested -f entries

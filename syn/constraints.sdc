@@ -9,18 +9,62 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay [expr {0.05 * $clk_period}]
 
-set_input_delay -max $io_max_delay -clock $clk_name [all_inputs -no_clocks]
-set_input_delay -min $io_min_delay -clock $clk_name [all_inputs -no_clocks]
-# A glue part hands its gated clocks to the black boxes through output ports named after their
-# clk_i pins. These are clock pins of the neighbouring parts, so they take no output delay.
-set data_outputs {}
-foreach port [all_outputs] {
-  if { ![string match *__clk_i [get_name $port]] } {
-    lappend data_outputs $port
+# A glue part reports the black boxes that take their clock from its own logic, such as the
+# unit's clock gate, and the output port carrying that clock.
+set gated_boxes [dict create]
+if { [info exists ::env(REPORTS_DIR)] } {
+  set glue_report [file join $::env(REPORTS_DIR) glue_ports.txt]
+  if { [file exists $glue_report] } {
+    set report [open $glue_report]
+    foreach line [split [read $report] \n] {
+      if { [lindex $line 0] eq "clock" } {
+        dict set gated_boxes [lindex $line 1] [lindex $line 2]
+      }
+    }
+    close $report
   }
 }
-set_output_delay -max $io_max_delay -clock $clk_name $data_outputs
-set_output_delay -min $io_min_delay -clock $clk_name $data_outputs
+
+# reference pin of a port of a gated box, or nothing. The net of a port is named after it.
+proc gate_reference { port gated_boxes } {
+  set name [get_name $port]
+  set box [string range $name 0 [expr { [string first __ $name] - 1 }]]
+  if { $box eq {} || ![dict exists $gated_boxes $box] } {
+    return {}
+  }
+  set clock_net [get_nets [dict get $gated_boxes $box]]
+  return [get_pins -of_objects $clock_net -filter "direction == output"]
+}
+
+# In the block the flops of a gated box sit behind the same gate as the glue's own flops. Their
+# ports are timed against the clock at the gate output, so that the gate's insertion delay falls
+# on both ends of the path as it does in the block.
+foreach port [all_inputs -no_clocks] {
+  set reference [gate_reference $port $gated_boxes]
+  if { $reference eq {} } {
+    set_input_delay -max $io_max_delay -clock $clk_name $port
+    set_input_delay -min $io_min_delay -clock $clk_name $port
+  } else {
+    set_input_delay -max $io_max_delay -clock $clk_name -reference_pin $reference $port
+    set_input_delay -min $io_min_delay -clock $clk_name -reference_pin $reference $port
+  }
+}
+
+# A glue part hands its gated clocks to the black boxes through output ports named after their
+# clk_i pins. These are clock pins of the neighbouring parts, so they take no output delay.
+foreach port [all_outputs] {
+  if { [string match *__clk_i [get_name $port]] } {
+    continue
+  }
+  set reference [gate_reference $port $gated_boxes]
+  if { $reference eq {} } {
+    set_output_delay -max $io_max_delay -clock $clk_name $port
+    set_output_delay -min $io_min_delay -clock $clk_name $port
+  } else {
+    set_output_delay -max $io_max_delay -clock $clk_name -reference_pin $reference $port
+    set_output_delay -min $io_min_delay -clock $clk_name -reference_pin $reference $port
+  }
+}
 
 set reset_untimed [expr { [info exists ::env(RESET_UNTIMED)] && $::env(RESET_UNTIMED) }]
 

@@ -106,6 +106,15 @@ def main():
                 added.append((new, direction, len(keep), name, pin, len(bits)))
         del cells[name]
 
+    # boxes clocked by the module's own logic, such as a clock gate, and the port carrying that clock
+    port_of_bit = {bit: name for name, port in ports.items() if port["direction"] == "output"
+                   for bit in port["bits"] if is_net(bit)}
+    gated = []
+    for name in sorted(box_cells):
+        for bit in box_cells[name]["connections"].get("clk_i", []):
+            if is_net(bit) and bit in driven[False] and bit in port_of_bit:
+                gated.append((name, port_of_bit[bit]))
+
     Path(target).write_text(json.dumps({"creator": design.get("creator", ""),
                                         "modules": {top_name: top}}))
     with open(report, "w") as out:
@@ -118,6 +127,8 @@ def main():
             out.write(f"{direction} {name} less {width} bits outside the part\n")
         for new, direction, width, cell, pin, full in added:
             out.write(f"{direction} {new} {width} of {full} bits of {cell}.{pin}\n")
+        for cell, port in gated:
+            out.write(f"clock {cell} {port}\n")
 
 
 if __name__ == "__main__":

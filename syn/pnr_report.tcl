@@ -53,6 +53,7 @@ if { [env_var_exists_and_non_empty PART] } {
   puts $report "part $::env(DESIGN_NAME)"
 }
 puts $report "cells $cells"
+puts $report "sequential_cells [llength [all_registers]]"
 puts $report [format "cell_area %.1f" $cell_area]
 puts $report "macros $macros"
 puts $report "unplaced_macros $unplaced"

@@ -76,9 +76,16 @@ def part_row(work, part):
         misses.append("unplaced macros")
 
     slacks = {}
+    skipped = []
     for check in ("setup", "hold", "reset_setup", "reset_hold"):
         for corner in CORNERS:
             key = f"{check}_{corner}"
+            # a part without sequential cells has no recovery or removal check
+            if (check.startswith("reset") and fields.get(key) == "none"
+                    and "sequential_cells" in fields
+                    and number(fields, "sequential_cells", report) == 0):
+                skipped.append(key)
+                continue
             slacks[key] = number(fields, key, report)
             if slacks[key] < 0:
                 misses.append(f"{key} {slacks[key]:.1f} ps")
@@ -94,7 +101,8 @@ def part_row(work, part):
            f"{area:.0f}", f"{number(fields, 'utilization', report):.1f}",
            *(f"{slacks[f'{check}_{corner}']:.1f}" for check in ("setup", "hold") for corner in CORNERS),
            str(drc), f"{1e3 * number(fields, 'power', report):.2f}", wall, f"{memory:.1f}")
-    return row, misses
+    notes = [f"{' '.join(skipped)} not applicable, no sequential cells"] if skipped else []
+    return row, misses, notes
 
 
 def main():
@@ -106,9 +114,11 @@ def main():
 
     rows = [COLUMNS]
     failed = False
+    notes = []
     for part in parts:
         try:
-            row, misses = part_row(work, part)
+            row, misses, part_notes = part_row(work, part)
+            notes += [f"{part}: {note}" for note in part_notes]
         except ReportError as error:
             row, misses = (part,) + ("-",) * (len(COLUMNS) - 1), [str(error)]
         rows.append(row)
@@ -119,6 +129,8 @@ def main():
     widths = [max(len(row[column]) for row in rows) for column in range(len(COLUMNS))]
     for row in rows:
         print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    for note in notes:
+        print(note)
     return 1 if failed else 0
 
 

@@ -271,8 +271,11 @@ figure is missing or does not parse, when the worst setup or hold slack at
 the WC or BC corner is below 0 ps, in the reset port's recovery and
 removal checks as well as overall, when detailed routing leaves a DRC
 violation, when a macro is unplaced, or when `check_power_grid` finds an
-instance cut off from VDD or VSS. Power is the total at the WC corner with
-the tool's default activity, for comparing parts only.
+instance cut off from VDD or VSS. A part without sequential cells has no
+recovery or removal check. The report gives the count of sequential cells,
+and only when it is 0 does the table take a missing reset figure as not
+applicable. Power is the total at the WC corner with the tool's default
+activity, for comparing parts only.
 
 ### Parts
 
@@ -292,7 +295,15 @@ ports. A bit becomes a port only where a black box meets the unit's own
 logic, so wires between two parts, and between a part and a port of the
 unit, stay outside. The ports are listed in `glue_ports.txt` with the
 synthesis reports. A gated clock leaves the part through an output named
-`<instance>__clk_i`, which takes no output delay. `clk_i` and `rst_ni` stay
+`<instance>__clk_i`, which takes no output delay. The same list names every
+black box clocked by the glue's own logic and the port carrying its clock
+(`clock u_pack u_defect__clk_i`). In the block such a box sits behind the
+unit's clock gate, so the constraints time its data ports against the clock
+at the gate output (`-reference_pin`) instead of at `clk_i`. Placement
+buffers the `__clk_i` outputs like any other port, and CTS takes a buffer on
+a clock net for a tree of its own and skips the net, which would leave the
+gate driving its flops without a tree. A hook of the clock tree step
+(`syn/cts_pre.tcl`) removes these buffers first. `clk_i` and `rst_ni` stay
 ports even where the glue has no flops (`tcn_job_ctrl_glue`).
 `tcn_hdr_top` only connects the units, so it has no glue part. The front end
 cannot black-box a module with a type parameter, so `tcn_fifo` always stays
