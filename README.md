@@ -355,7 +355,7 @@ two stay whole parts.
 | tcn_dn_store | tcn_denoise | 11,891 | 34 | 1,766 | not run yet |
 | tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | passed |
 | tcn_job_ctrl_glue | tcn_job_ctrl | 212 | 0 | - | not run yet |
-| tcn_ingress_glue | tcn_ingress | 773 | 0 | - | not run yet |
+| tcn_ingress_glue | tcn_ingress | 773 | 0 | - | passed |
 | tcn_motion_est_glue | tcn_motion_est | 1,178 | 0 | - | not run yet |
 | tcn_tile_fetch_glue | tcn_tile_fetch | 2,190 | 0 | - | not run yet |
 | tcn_merge_glue | tcn_merge | 11,318 | 0 | - | placed only |
@@ -379,15 +379,23 @@ the peak of its largest step.
 | tcn_dn_seq | 1,314 | 0 | 182 | 48.1% | 648.1 | 862.1 | 19.4 | 48.1 | 0 | 0.25 | 0:09 | 2.5 |
 | tcn_merge_pass | 1,915 | 0 | 267 | 54.2% | 655.9 | 863.4 | 14.7 | 49.5 | 0 | 0.37 | 0:12 | 1.6 |
 | tcn_out_stats | 2,599 | 0 | 360 | 48.9% | 572.2 | 816.7 | 23.9 | 51.4 | 0 | 0.54 | 0:10 | 1.6 |
+| tcn_ingress_glue | 1,019 | 0 | 125 | 52.7% | 747.2 | 902.2 | 7.3 | 38.7 | 0 | 0.17 | 0:07 | 1.2 |
 
 `tcn_fetch_sched` was run first, before the slack of the whole block was
 known, and the other parts follow `PNR_PARTS`. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
 sized for 45%, and its second run at 4% passed. The four smallest parts
 (`tcn_ingress_wr_arb`, `tcn_dn_seq`, `tcn_merge_pass` and `tcn_out_stats`)
-were run with `PNR_CORES=2`. The parts marked "not run yet" have not been
-laid out, and the four above the limit need the machine
-to themselves or a split one level further down.
+and `tcn_ingress_glue` were run with `PNR_CORES=2`. The first run of
+`tcn_ingress_glue` stopped in the clock tree step, where no tree had been
+built behind the clock gate and hold repair reached its buffer limit. Its
+second run, with the port buffer removed and the gated neighbours timed at
+the gate output, inserted 139 hold buffers there and passed. Most of them
+delay inputs from the free-running side (`u_stream`, the job controller
+and `rst_ni`), which reach flops with a clock latency near 240 ps, because
+CTS delays the free-running flops to the latency of the gated tree. The
+parts marked "not run yet" have not been laid out, and the four above the
+limit need the machine to themselves or a split one level further down.
 
 ## Gate-level simulation
 
