@@ -305,6 +305,7 @@ class CaseBuilder:
         self.probe_strays = False
         self.starts_streamed = 0
         self.held_stream = None
+        self.irq_base = None
         self.max_cycles = self.case.get("config", {}).get("max_cycles", self.estimate_cycles())
 
     def estimate_cycles(self):
@@ -585,6 +586,7 @@ class CaseBuilder:
         self.model.reset()
         self.resets += 1
         self.halt_causes = 0
+        self.irq_base = None
         self.probe_strays = False
         self.apb.append(f"RESET {step['reset']}")
         self.enable_halt_irq()
@@ -594,6 +596,7 @@ class CaseBuilder:
         self.model.reset()
         self.resets += 1
         self.halt_causes = 0
+        self.irq_base = None
         self.probe_strays = True
         writer = StreamWriter(self.rng, False)
         writer.items.append(model.Beats(np.array([RESET_PROBE_BEAT], np.uint32),
@@ -663,6 +666,8 @@ class CaseBuilder:
                 self.curve_read(step["curve_read"])
             elif "stream_wait" in step:
                 self.apb.append("STREAM_WAIT")
+            elif "irq_check" in step:
+                self.irq_check()
             else:
                 raise KeyError(f"unknown step {step}")
 
@@ -673,6 +678,56 @@ class CaseBuilder:
             raise ValueError("every accepted job must be waited for or halted in the timeline")
         self.final_checks()
         self.apb.append("END")
+
+    def event_counts(self):
+        ingest = self.model.ingest
+        return {"completed": self.model.completed, "dropped": len(self.model.dropped),
+                "frame_errors": ingest.frame_errors, "seq_errors": ingest.seq_errors,
+                "frames_dropped": ingest.frames_dropped}
+
+    # Causes raised since the last irq_check, or since reset. A job dropped by a halt may or may
+    # not have finished its ingest, so INGEST_DONE is left out unless a job completed.
+    def expected_causes(self):
+        r = self.regs
+        config = self.case.get("config", {})
+        strays = bool(config.get("strays")) or self.probe_strays
+        now = self.event_counts()
+        base = self.irq_base or dict.fromkeys(now, 0)
+        causes = self.halt_causes
+        mask = 0x1FF & ~r.IRQ_PUSH_REFUSED
+        if strays:
+            causes |= r.IRQ_PROTOCOL_ERROR
+            if (self.resets and config.get("strays")) or self.irq_base is not None:
+                mask &= ~r.IRQ_PROTOCOL_ERROR
+        if now["completed"] > base["completed"]:
+            causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
+        elif self.irq_base is not None and now["dropped"] > base["dropped"]:
+            mask &= ~r.IRQ_INGEST_DONE
+        if now["frame_errors"] > base["frame_errors"]:
+            causes |= r.IRQ_FRAME_ERROR
+        if now["seq_errors"] > base["seq_errors"]:
+            causes |= r.IRQ_SEQUENCE_ERROR
+        if now["frames_dropped"] > base["frames_dropped"]:
+            causes |= r.IRQ_FRAME_DROPPED
+        return causes, mask
+
+    # With no job in the block, irq_o must follow the expected causes once they are enabled.
+    # They are then cleared, so the next check sees only new ones. A stray response can come
+    # at any time, so its cause is neither checked nor cleared here.
+    def irq_check(self):
+        r = self.regs
+        if self.model.queue_count() or self.halt_causes:
+            raise ValueError("irq_check needs an empty queue and no halt")
+        causes, mask = self.expected_causes()
+        self.apb.append("# interrupt causes")
+        if causes:
+            self.write(r.IRQ_ENABLE, causes)
+            self.apb.append("WAIT_IRQ 4")
+        self.read(r.IRQ_STATUS, causes, mask)
+        self.write(r.IRQ_STATUS, mask)
+        self.read(r.IRQ_STATUS, 0, mask)
+        self.enable_halt_irq()
+        self.irq_base = self.event_counts()
 
     def final_checks(self):
         r = self.regs
@@ -696,22 +751,7 @@ class CaseBuilder:
         halted = r.STATUS_HALTED if self.model.halted else 0
         self.read(r.STATUS, halted, r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY
                   | r.STATUS_MERGE_BUSY | r.STATUS_HALTED | r.STATUS_DRAINING)
-
-        causes = self.halt_causes
-        mask = 0x1FF & ~r.IRQ_PUSH_REFUSED
-        if strays:
-            causes |= r.IRQ_PROTOCOL_ERROR
-            if self.resets and config.get("strays"):
-                mask &= ~r.IRQ_PROTOCOL_ERROR
-        if completed:
-            causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
-        if ingest.frame_errors:
-            causes |= r.IRQ_FRAME_ERROR
-        if ingest.seq_errors:
-            causes |= r.IRQ_SEQUENCE_ERROR
-        if ingest.frames_dropped:
-            causes |= r.IRQ_FRAME_DROPPED
-        self.read(r.IRQ_STATUS, causes, mask)
+        self.read(r.IRQ_STATUS, *self.expected_causes())
 
     # files
 
