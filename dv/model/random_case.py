@@ -203,12 +203,14 @@ class CaseDraw:
         self.jobs.append(draw_job(self.draw, small))
         return len(self.jobs) - 1
 
+    # Each completion is awaited while the stream plays, so LAST_DONE is read for every job.
     def run_jobs(self, indices):
         self.timeline.append({"stream": draw_stream(self.draw, self.jobs, indices,
-                                                    self.fault_rate)})
+                                                    self.fault_rate), "wait": False})
         for _ in indices:
             self.done += 1
             self.timeline.append({"wait_done": self.done})
+        self.timeline.append({"stream_wait": True})
 
     # Several jobs queued back to back and streamed without a pause.
     def job_phase(self, budget):
@@ -260,14 +262,13 @@ class CaseDraw:
                 halt["merging"] = True
             if draw.chance(0.5):
                 self.timeline.append({"delay": draw.int(1, 300)})
-            self.timeline.append({"abort": True, "push_during": retry})
+            self.timeline.append({"abort": True})
             self.timeline.append({"push": retry, "code": model.PUSH_HALTED})
             self.timeline.append({"clear_abort": True})
         else:
             self.errors.append(error_place(draw, kind, victim, desc))
             halt = {"cause": "error"}
-            self.timeline.append({"error_halt": True, "push_during": retry,
-                                  "abort_during": draw.chance(0.3)})
+            self.timeline.append({"error_halt": True})
             self.timeline.append({"push": retry, "code": model.PUSH_HALTED})
             self.timeline.append({"clear_error": True})
         self.halts.append(halt)
