@@ -31,6 +31,7 @@ RESET_PROBE_BEAT = 0x0ABC_0123
 # ERR_INFO client codes of each buffer, read and write; 7 where the buffer is never used that way
 CLIENT_NONE = 7
 BUFFER_CLIENTS = {"in": (3, 0), "out": (CLIENT_NONE, 1), "stats": (CLIENT_NONE, 2)}
+PYRAMID_CLIENTS = (4, 0)
 
 
 def number(value):
@@ -72,9 +73,13 @@ def buffer_address(desc, spec):
     if not isinstance(spec, dict):
         return number(spec)
     kind = spec.get("buffer", "in")
-    if kind == "in":
-        lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
-        return desc.in_base + spec.get("frame", 0) * desc.frame_pitch + spec.get("row", 0) * lay.rs
+    lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
+    levels = {"in": (0, lay.rs), "g1": (lay.o1, lay.s1), "g2": (lay.o2, lay.s2),
+              "g3": (lay.o3, lay.s3)}
+    if kind in levels:
+        offset, stride = levels[kind]
+        return desc.in_base + spec.get("frame", 0) * desc.frame_pitch + offset \
+            + spec.get("row", 0) * stride
     if kind == "out":
         return desc.out_base + spec.get("row", 0) * desc.out_stride
     if kind == "stats":
@@ -782,6 +787,14 @@ class CaseBuilder:
                 read_client, write_client = BUFFER_CLIENTS[kind]
                 lines.append(f"region {base} {size} {desc.job_id} {tag} {read_client} "
                              f"{write_client}")
+            # the estimator reads the pyramid, and the testbench takes the last region that holds
+            # an address
+            if model.writes_pyramid(desc):
+                lay = model.layout(desc.width, desc.height, True)
+                for f in range(desc.frames):
+                    lines.append(f"region {desc.in_base + f * desc.frame_pitch + lay.o1} "
+                                 f"{lay.region - lay.o1} {desc.job_id} {tag} "
+                                 f"{PYRAMID_CLIENTS[0]} {PYRAMID_CLIENTS[1]}")
         for base, size in self.unchecked_ranges():
             lines.append(f"unchecked {base} {size}")
         if self.case.get("dump_out", True):

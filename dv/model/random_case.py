@@ -16,7 +16,7 @@ JOB_PIXELS = 80_000
 SCENE_MARGIN = 32
 LINE_TIMEOUT = (20_000, 40_000)
 STREAM_FAULTS = ("short_line", "long_line", "few_lines", "many_lines", "sof_in_line", "stop")
-HALTS = ("abort", "read_error", "output_error", "stats_error", "ingest_error")
+HALTS = ("abort", "read_error", "estimator_error", "output_error", "stats_error", "ingest_error")
 
 
 class Draw:
@@ -245,8 +245,9 @@ class CaseDraw:
         victim = self.add_job(small=True)
         desc = self.jobs[victim]["desc"]
         first = victim
+        usable = {"stats_error": desc["stats"], "estimator_error": desc.get("align")}
         kind = "abort" if draw.chance(0.4) else \
-            draw.pick([k for k in HALTS[1:] if k != "stats_error" or desc["stats"]])
+            draw.pick([k for k in HALTS[1:] if usable.get(k, True)])
 
         self.timeline.append({"push": victim, "code": 0})
         if draw.chance(0.4):
@@ -315,6 +316,11 @@ def error_place(draw, kind, victim, desc):
     if kind == "read_error":
         return ["R", {"job": victim, "buffer": "in", "frame": desc["ref_index"],
                       "row": draw.int(0, desc["height"] - 1)}, resp]
+    if kind == "estimator_error":
+        level = draw.int(1, 3)
+        rows = -(-desc["height"] // (2 if level == 1 else 8 if level == 2 else 32))
+        return ["R", {"job": victim, "buffer": f"g{level}", "frame": desc["ref_index"],
+                      "row": draw.int(0, rows - 1)}, resp]
     if kind == "output_error":
         return ["B", {"job": victim, "buffer": "out",
                       "row": draw.int(0, desc["height"] - 1)}, resp]
