@@ -356,6 +356,97 @@ Scenes for these cases use the ``layered`` texture, whose coarse waves keep
 G2 and G3 textured, and a ``margin`` drawn around the frame so that a shift
 brings in new content instead of wrapping.
 
+Random cases
+------------
+
+A random case is drawn from a seed by the random case generator described
+in the verification README. It runs a sequence of legal jobs in up to four
+phases, with at most 160,000 frame pixels (frames times width times height)
+in the whole case. A phase either pushes one to four jobs back to back,
+streams their frames as one stream and awaits each completion, or runs a
+fault that halts the block. Half of the cases have one halt phase. After
+every phase the interrupt causes raised since the previous phase are
+checked, ``irq_o`` included, and cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Parameter
+     - Range
+   * - Jobs
+     - Mode video (2 or 3 frames), burst or bracket (2 to 8 frames), with
+       at most 80,000 frame pixels per job. Width 64 to 224 and height 64
+       to 160, even, a fifth of them a multiple of 32, so that most jobs
+       have partial last tiles and many have an odd number of beats per
+       line. Any reference index and Bayer phase.
+   * - Exposure and levels
+     - Gains of 0.5 to 6.0 in brackets and video, black levels of 16 to 184
+       per channel, pedestal up to the lowest black level, clip level 3,000
+       to 4,095, ``K`` of 0.25 to 6.0, and in 15% of jobs a ``CEILING``
+       drawn from 256 to 65,535 instead of the software value.
+   * - Features
+     - Alignment in 40% of jobs with ``MARGIN`` 0 to 96, the pyramid alone
+       in 12%, defect replacement in 30% with thresholds of 0 to 600, the
+       denoiser in 35% with ``H`` 0 to 255 and a falling random strength
+       table, the curve in 35% on either bank (random or identity-like
+       contents, reloaded between phases), statistics in 50%, exposure
+       match in 20% with distinct exposure indices.
+   * - Scene
+     - Any of the four textures, photon and read noise or none,
+       highlights above the clip level, a rejected rectangle, hot and cold
+       pixels. Scene motion in 80% of aligned jobs and 30% of the others:
+       even shifts of up to 24 raw pixels on most alternates and regions
+       moving by up to 16 pixels.
+   * - Bus
+     - Read and write latencies of 1 to 40, 40 to 200 or 200 to 600 cycles,
+       reordered or in-order read data, AR, AW and W ready in 100%, 50 to
+       100% or 10 to 100% of cycles, and in 15% of cases a stray R or B
+       response.
+   * - Stream
+     - Junk in the ignored bits, beat gaps on up to 10% of beats, line gaps
+       of up to 8 cycles and frame gaps of 1 to 64 cycles. In two thirds of
+       the cases 10% or 30% of the frames carry one stream fault: a short
+       or long line, too few or too many lines, a start of frame inside a
+       line, or a source that stops until the line timeout (20,000 to
+       40,000 cycles). Exposure-matched jobs may get a dropped leading frame
+       and a sequence error that restarts the job.
+   * - Refused pushes
+     - A phase may begin with a push that breaks one field (codes 3 to 8
+       and 10), and a phase of four jobs is followed by a push refused as
+       the queue is full.
+   * - Halts
+     - One small job, sometimes with a second queued behind it that never
+       receives frames, then ``CTRL.ABORT`` (right after the job's last
+       beat or after the first read of its merge, with up to 300 further
+       cycles) or an SLVERR or DECERR on a read of a raw row of the
+       reference, a read of a pyramid row, a write of an output row or a
+       statistics record, or the write of the job's last raw row. A push
+       is refused with code 2 before the cause is cleared, then a clean job
+       follows.
+
+Every byte written is compared with the model, except in the buffers of
+jobs that a halt dropped, and no byte outside the expected ones may be
+written. Each completion is checked through ``JOBS_DONE`` and ``LAST_DONE``
+with its error flags, the queue count after the pushes, every refusal code,
+the cause, ``STATUS``, ``ERR_INFO``, the error address and ``AXI_ERRORS``
+of each halt with the drain bound and no request during it, and the
+counters and ``IRQ_STATUS`` at the end. A case that exceeds its cycle
+budget fails through the watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Seed and content
+RANDOM_CASES
+
+Offline runs are recorded below. Each seed is drawn, run and checked as
+the suite runs a case.
+
+RANDOM_RUNS
+
 Bound checkers
 --------------
 

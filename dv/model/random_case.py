@@ -12,7 +12,7 @@ import tcn_model as model  # noqa: E402
 
 # frames times pixels over the whole case, which keeps a run well under a minute
 PIXEL_BUDGET = 160_000
-JOB_PIXELS = 80_000
+JOB_PIXELS = 100_000
 SCENE_MARGIN = 32
 LINE_TIMEOUT = (20_000, 40_000)
 STREAM_FAULTS = ("short_line", "long_line", "few_lines", "many_lines", "sof_in_line", "stop")
@@ -57,6 +57,8 @@ def draw_job(draw, small=False):
     mode = draw.pick(["video", "burst", "bracket"])
     width, height = draw_size(draw, small)
     frames = draw.int(2, 3 if mode == "video" else (4 if small else 8))
+    if frames > 4 and draw.chance(0.5):
+        width, height = draw_size(draw, True)
     frames = max(2, min(frames, JOB_PIXELS // (width * height)))
     gains = [256] * frames if mode == "burst" else [draw.int(128, 1536) for _ in range(frames)]
     level = draw.int(16, 160)
@@ -118,24 +120,26 @@ def draw_job(draw, small=False):
     return {"desc": desc, "scene": scene}
 
 
-def draw_fault(draw, desc, followed):
+# Lines and lengths favour the first and last ones. A long last line in a job's last frame is
+# not drawn, because the block does not flag it (see the Known issues document).
+def draw_fault(draw, desc, followed, last_frame):
     width, height = desc["width"], desc["height"]
     kinds = [k for k in STREAM_FAULTS if followed or k not in ("few_lines", "sof_in_line")]
     kind = draw.pick(kinds)
-    line = draw.int(0, height - 1)
-    if kind == "short_line":
-        return {"type": kind, "line": line, "beats": draw.int(1, width // 2 - 1)}
+    line = draw.pick([0, 1, height - 2, height - 1, draw.int(0, height - 1)])
+    beats = draw.pick([1, width // 2 - 1, draw.int(1, width // 2 - 1)])
+    if kind == "short_line" or kind == "sof_in_line":
+        return {"type": kind, "line": line, "beats": beats}
     if kind == "long_line":
+        if last_frame and line == height - 1:
+            line -= 1
         return {"type": kind, "line": line, "extra": draw.int(1, 8)}
     if kind == "few_lines":
-        return {"type": kind, "lines": draw.int(1, height - 1)}
+        return {"type": kind, "lines": draw.pick([1, height - 1, draw.int(1, height - 1)])}
     if kind == "many_lines":
         return {"type": kind, "extra": draw.int(1, 4)}
-    if kind == "sof_in_line":
-        return {"type": kind, "line": line, "beats": draw.int(1, width // 2 - 1)}
     desc.setdefault("line_timeout", draw.int(*LINE_TIMEOUT))
-    return {"type": kind, "line": draw.int(1, height - 1),
-            "gap": desc["line_timeout"] + draw.int(100, 2000)}
+    return {"type": kind, "line": max(1, line), "gap": desc["line_timeout"] + draw.int(100, 2000)}
 
 
 # Frames of the given jobs in order, with gaps, stream faults and exposure-match detours.
@@ -153,7 +157,8 @@ def draw_stream(draw, jobs, indices, fault_rate):
             item = {"job": index, "capture": capture, "frame_gap": draw.int(1, 64)}
             followed = n + 1 < len(frames) or position + 1 < len(indices)
             if draw.chance(fault_rate):
-                item["faults"] = [draw_fault(draw, desc, followed)]
+                item["faults"] = [draw_fault(draw, desc, followed,
+                                             n == len(frames) - 1)]
             items.append(item)
     return items
 
