@@ -157,8 +157,7 @@ def draw_stream(draw, jobs, indices, fault_rate):
             item = {"job": index, "capture": capture, "frame_gap": draw.int(1, 64)}
             followed = n + 1 < len(frames) or position + 1 < len(indices)
             if draw.chance(fault_rate):
-                item["faults"] = [draw_fault(draw, desc, followed,
-                                             n == len(frames) - 1)]
+                item["faults"] = [draw_fault(draw, desc, followed, n == len(frames) - 1)]
             items.append(item)
     return items
 
@@ -249,7 +248,6 @@ class CaseDraw:
         draw = self.draw
         victim = self.add_job(small=True)
         desc = self.jobs[victim]["desc"]
-        first = victim
         usable = {"stats_error": desc["stats"], "estimator_error": desc.get("align")}
         kind = "abort" if draw.chance(0.4) else \
             draw.pick([k for k in HALTS[1:] if usable.get(k, True)])
@@ -281,7 +279,7 @@ class CaseDraw:
 
         self.timeline.append({"push": retry, "code": 0})
         self.run_jobs([retry])
-        return sum(job_cost(j) for j in self.jobs[first:])
+        return sum(job_cost(j) for j in self.jobs[victim:])
 
     def case(self, seed):
         draw = self.draw
