@@ -180,11 +180,11 @@ def broken_field(draw, desc):
     frames = desc["frames"]
     choices = [
         ({"frames": 9}, model.PUSH_MODE),
-        ({"ref_index": frames}, model.PUSH_REF_INDEX),
+        ({"frames": min(frames, 7), "ref_index": min(frames, 7)}, model.PUSH_REF_INDEX),
         ({"width": desc["width"] + 1}, model.PUSH_SIZE),
         ({"height": 62}, model.PUSH_SIZE),
         ({"gain": [0] * frames}, model.PUSH_GAIN),
-        ({"out_stride": 4 * desc["width"] + 200}, model.PUSH_ALIGNMENT),
+        ({"out_stride": model.up64(4 * desc["width"]) + 32}, model.PUSH_ALIGNMENT),
         ({"frame_pitch": 256}, model.PUSH_PITCH),
         ({"pedestal": 4095}, model.PUSH_PEDESTAL),
     ]
