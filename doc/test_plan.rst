@@ -409,8 +409,10 @@ checked, ``irq_o`` included, and cleared.
        the cases 10% or 30% of the frames carry one stream fault: a short
        or long line, too few or too many lines, a start of frame inside a
        line, or a source that stops until the line timeout (20,000 to
-       40,000 cycles). Exposure-matched jobs may get a dropped leading frame
-       and a sequence error that restarts the job.
+       40,000 cycles). The first two and last two lines and the shortest
+       and longest truncations are drawn more often than others.
+       Exposure-matched jobs may get a dropped leading frame and a sequence
+       error that restarts the job.
    * - Refused pushes
      - A phase may begin with a push that breaks one field (codes 3 to 8
        and 10), and a phase of four jobs is followed by a push refused as
@@ -440,7 +442,35 @@ budget fails through the watchdog.
 
    * - Case
      - Seed and content
-RANDOM_CASES
+   * - ``random_estimator_error``
+     - Seed 10006. Exposure-matched brackets of five and eight frames with
+       a dropped frame and a restart, then a DECERR on a pyramid read of
+       an aligned burst's reference with a second job queued, under
+       500-cycle latencies with W ready in 17% of cycles, and a clean job
+       after the halt.
+   * - ``random_abort_strays``
+     - Seed 10027. An abort during an aligned bracket's merge with a
+       second job queued, then ten stream faults with the line timeout
+       across bursts and video, an exposure-matched seven-frame burst, two
+       refused pushes and a stray R response.
+   * - ``random_ingest_error``
+     - Seed 10016. Video and brackets with exposure-match restarts and
+       stream faults, a DECERR on the write of a job's last raw row, and
+       pushes refused with codes 3 and 10.
+   * - ``random_queue_full``
+     - Seed 10070. Four jobs of different widths queued and a fifth
+       refused as the queue is full, streamed back to back with stream
+       faults and the line timeout, then a seven-frame exposure-matched
+       bracket, with 473-cycle reads returned in order.
+   * - ``random_stats_error``
+     - Seed 10001. An SLVERR on a statistics write with a second job
+       queued, AW ready in 12% of cycles, aligned, pyramid and curve jobs,
+       and pushes refused with codes 7 and 8.
+   * - ``random_long_last_line``
+     - Reduced from a random case. The last line of a job's last frame
+       carries three extra beats and the next job's frames follow at once.
+       The job must report a frame error and the next job must not take
+       the beats. It fails (see the Known issues document).
 
 Offline runs are recorded below. Each seed is drawn, run and checked as
 the suite runs a case.
