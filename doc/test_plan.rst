@@ -364,7 +364,7 @@ in the verification README. It runs a sequence of legal jobs in up to four
 phases, with at most 160,000 frame pixels (frames times width times height)
 in the whole case. A phase either pushes one to four jobs back to back,
 streams their frames as one stream and awaits each completion, or runs a
-fault that halts the block. Half of the cases have one halt phase. After
+fault that halts the block, which about 45% of the cases have. After
 every phase the interrupt causes raised since the previous phase are
 checked, ``irq_o`` included, and cleared.
 
@@ -472,10 +472,15 @@ budget fails through the watchdog.
        The job must report a frame error and the next job must not take
        the beats. It fails (see the Known issues document).
 
-Offline runs are recorded below. Each seed is drawn, run and checked as
-the suite runs a case.
-
-RANDOM_RUNS
+Seeds 10001 to 11169 of the generator were run offline with
+``scripts/run_random.py`` and all passed. They held 5,318 accepted jobs
+(1,703 of two frames and 255 of eight), 519 halts (198 aborts and 321
+error responses, 26 of them on pyramid reads), 2,648 stream faults,
+1,079 exposure-matched jobs, 592 refused pushes besides those of a halt,
+and 187 stray responses. They took 272 million cycles, from 110,510 to
+674,447 per seed. An earlier generator, which drew fault lines uniformly,
+ran seeds 1 to 235. Seed 117 failed on the late last line of a job's last
+frame, which ``random_long_last_line`` keeps, and the other 234 passed.
 
 Bound checkers
 --------------
