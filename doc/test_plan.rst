@@ -476,7 +476,7 @@ Seeds 10001 to 11169 of the generator were run offline with
 ``scripts/run_random.py`` and all passed. They held 5,318 accepted jobs
 (1,703 of two frames and 255 of eight), 519 halts (198 aborts and 321
 error responses, 26 of them on pyramid reads), 2,648 stream faults,
-1,079 exposure-matched jobs, 592 refused pushes besides those of a halt,
+1,079 exposure-matched jobs, 593 refused pushes besides those of a halt,
 and 187 stray responses. They took 272 million cycles, from 110,510 to
 674,447 per seed. An earlier generator, which drew fault lines uniformly,
 ran seeds 1 to 235. Seed 117 failed on the late last line of a job's last
@@ -741,4 +741,7 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        unless a case sets them, and ``write_backpressure``,
        ``curve_abort``, ``denoise_abort`` and ``denoise_statistics`` set
        them low. The ``error_`` cases inject error responses and the reset
-       cases above reset the block, each while bursts are outstanding.
+       cases above reset the block, each while bursts are outstanding. The
+       random cases draw ready percentages down to 10 and latencies up to
+       600 cycles, and halt the block by an abort or an error response on
+       each client under that traffic.
