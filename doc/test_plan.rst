@@ -379,6 +379,132 @@ Scenes for these cases use the ``layered`` texture, whose coarse waves keep
 G2 and G3 textured, and a ``margin`` drawn around the frame so that a shift
 brings in new content instead of wrapping.
 
+Random cases
+------------
+
+A random case is drawn from a seed by the random case generator described
+in the verification README. It runs a sequence of legal jobs in up to four
+phases, with at most 160,000 frame pixels (frames times width times height)
+in the whole case. A phase either pushes one to four jobs back to back,
+streams their frames as one stream and awaits each completion, or runs a
+fault that halts the block, which about 45% of the cases have. After
+every phase the interrupt causes raised since the previous phase are
+checked, ``irq_o`` included, and cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Parameter
+     - Range
+   * - Jobs
+     - Mode video (2 or 3 frames), burst or bracket (2 to 8 frames), with
+       at most 80,000 frame pixels per job. Width 64 to 224 and height 64
+       to 160, even, a fifth of them a multiple of 32, so that most jobs
+       have partial last tiles and many have an odd number of beats per
+       line. Any reference index and Bayer phase.
+   * - Exposure and levels
+     - Gains of 0.5 to 6.0 in brackets and video, black levels of 16 to 184
+       per channel, pedestal up to the lowest black level, clip level 3,000
+       to 4,095, ``K`` of 0.25 to 6.0, and in 15% of jobs a ``CEILING``
+       drawn from 256 to 65,535 instead of the software value.
+   * - Features
+     - Alignment in 40% of jobs with ``MARGIN`` 0 to 96, the pyramid alone
+       in 12%, defect replacement in 30% with thresholds of 0 to 600, the
+       denoiser in 35% with ``H`` 0 to 255 and a falling random strength
+       table, the curve in 35% on either bank (random or identity-like
+       contents, reloaded between phases), statistics in 50%, exposure
+       match in 20% with distinct exposure indices.
+   * - Scene
+     - Any of the four textures, photon and read noise or none,
+       highlights above the clip level, a rejected rectangle, hot and cold
+       pixels. Scene motion in 80% of aligned jobs and 30% of the others:
+       even shifts of up to 24 raw pixels on most alternates and regions
+       moving by up to 16 pixels.
+   * - Bus
+     - Read and write latencies of 1 to 40, 40 to 200 or 200 to 600 cycles,
+       reordered or in-order read data, AR, AW and W ready in 100%, 50 to
+       100% or 10 to 100% of cycles, and in 15% of cases a stray R or B
+       response.
+   * - Stream
+     - Junk in the ignored bits, beat gaps on up to 10% of beats, line gaps
+       of up to 8 cycles and frame gaps of 1 to 64 cycles. In two thirds of
+       the cases 10% or 30% of the frames carry one stream fault: a short
+       or long line, too few or too many lines, a start of frame inside a
+       line, or a source that stops until the line timeout (20,000 to
+       40,000 cycles). The first two and last two lines and the shortest
+       and longest truncations are drawn more often than others.
+       Exposure-matched jobs may get a dropped leading frame and a sequence
+       error that restarts the job.
+   * - Refused pushes
+     - A phase may begin with a push that breaks one field (codes 3 to 8
+       and 10), and a phase of four jobs is followed by a push refused as
+       the queue is full.
+   * - Halts
+     - One small job, sometimes with a second queued behind it that never
+       receives frames, then ``CTRL.ABORT`` (right after the job's last
+       beat or after the first read of its merge, with up to 300 further
+       cycles) or an SLVERR or DECERR on a read of a raw row of the
+       reference, a read of a pyramid row, a write of an output row or a
+       statistics record, or the write of the job's last raw row. A push
+       is refused with code 2 before the cause is cleared, then a clean job
+       follows.
+
+Every byte written is compared with the model, except in the buffers of
+jobs that a halt dropped, and no byte outside the expected ones may be
+written. Each completion is checked through ``JOBS_DONE`` and ``LAST_DONE``
+with its error flags, the queue count after the pushes, every refusal code,
+the cause, ``STATUS``, ``ERR_INFO``, the error address and ``AXI_ERRORS``
+of each halt with the drain bound and no request during it, and the
+counters and ``IRQ_STATUS`` at the end. A case that exceeds its cycle
+budget fails through the watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Seed and content
+   * - ``random_estimator_error``
+     - Seed 10006. Exposure-matched brackets of five and eight frames with
+       a dropped frame and a restart, then a DECERR on a pyramid read of
+       an aligned burst's reference with a second job queued, under
+       500-cycle latencies with W ready in 17% of cycles, and a clean job
+       after the halt.
+   * - ``random_abort_strays``
+     - Seed 10027. An abort during an aligned bracket's merge with a
+       second job queued, then ten stream faults with the line timeout
+       across bursts and video, an exposure-matched seven-frame burst, two
+       refused pushes and a stray R response.
+   * - ``random_ingest_error``
+     - Seed 10016. Video and brackets with exposure-match restarts and
+       stream faults, a DECERR on the write of a job's last raw row, and
+       pushes refused with codes 3 and 10.
+   * - ``random_queue_full``
+     - Seed 10070. Four jobs of different widths queued and a fifth
+       refused as the queue is full, streamed back to back with stream
+       faults and the line timeout, then a seven-frame exposure-matched
+       bracket, with 473-cycle reads returned in order.
+   * - ``random_stats_error``
+     - Seed 10001. An SLVERR on a statistics write with a second job
+       queued, AW ready in 12% of cycles, aligned, pyramid and curve jobs,
+       and pushes refused with codes 7 and 8.
+   * - ``random_long_last_line``
+     - Reduced from a random case. The last line of a job's last frame
+       carries three extra beats and the next job's frames follow at once.
+       The job must report a frame error and the next job must not take
+       the beats. It fails (see the Known issues document).
+
+Seeds 10001 to 11169 of the generator were run offline with
+``scripts/run_random.py`` and all passed. They held 5,318 accepted jobs
+(1,703 of two frames and 255 of eight), 519 halts (198 aborts and 321
+error responses, 26 of them on pyramid reads), 2,648 stream faults,
+1,079 exposure-matched jobs, 593 refused pushes besides those of a halt,
+and 187 stray responses. They took 272 million cycles, from 110,510 to
+674,447 per seed. An earlier generator, which drew fault lines uniformly,
+ran seeds 1 to 235. Seed 117 failed on the late last line of a job's last
+frame, which ``random_long_last_line`` keeps, and the other 234 passed.
+
 Bound checkers
 --------------
 
@@ -672,4 +798,7 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        unless a case sets them, and ``write_backpressure``,
        ``curve_abort``, ``denoise_abort`` and ``denoise_statistics`` set
        them low. The ``error_`` cases inject error responses and the reset
-       cases above reset the block, each while bursts are outstanding.
+       cases above reset the block, each while bursts are outstanding. The
+       random cases draw ready percentages down to 10 and latencies up to
+       600 cycles, and halt the block by an abort or an error response on
+       each client under that traffic.

@@ -31,6 +31,7 @@ RESET_PROBE_BEAT = 0x0ABC_0123
 # ERR_INFO client codes of each buffer, read and write; 7 where the buffer is never used that way
 CLIENT_NONE = 7
 BUFFER_CLIENTS = {"in": (3, 0), "out": (CLIENT_NONE, 1), "stats": (CLIENT_NONE, 2)}
+PYRAMID_CLIENTS = (4, 0)
 
 
 def number(value):
@@ -72,9 +73,13 @@ def buffer_address(desc, spec):
     if not isinstance(spec, dict):
         return number(spec)
     kind = spec.get("buffer", "in")
-    if kind == "in":
-        lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
-        return desc.in_base + spec.get("frame", 0) * desc.frame_pitch + spec.get("row", 0) * lay.rs
+    lay = model.layout(desc.width, desc.height, model.writes_pyramid(desc))
+    levels = {"in": (0, lay.rs), "g1": (lay.o1, lay.s1), "g2": (lay.o2, lay.s2),
+              "g3": (lay.o3, lay.s3)}
+    if kind in levels:
+        offset, stride = levels[kind]
+        return desc.in_base + spec.get("frame", 0) * desc.frame_pitch + offset \
+            + spec.get("row", 0) * stride
     if kind == "out":
         return desc.out_base + spec.get("row", 0) * desc.out_stride
     if kind == "stats":
@@ -306,6 +311,7 @@ class CaseBuilder:
         self.starts_streamed = 0
         self.held_stream = None
         self.done_cleared_at = 0
+        self.irq_base = None
         self.max_cycles = self.case.get("config", {}).get("max_cycles", self.estimate_cycles())
 
     def estimate_cycles(self):
@@ -609,6 +615,7 @@ class CaseBuilder:
         self.resets += 1
         self.halt_causes = 0
         self.done_cleared_at = 0
+        self.irq_base = None
         self.probe_strays = False
         self.apb.append(f"RESET {step['reset']}")
         self.enable_halt_irq()
@@ -619,6 +626,7 @@ class CaseBuilder:
         self.resets += 1
         self.halt_causes = 0
         self.done_cleared_at = 0
+        self.irq_base = None
         self.probe_strays = True
         writer = StreamWriter(self.rng, False)
         writer.items.append(model.Beats(np.array([RESET_PROBE_BEAT], np.uint32),
@@ -688,6 +696,8 @@ class CaseBuilder:
                 self.curve_read(step["curve_read"])
             elif "stream_wait" in step:
                 self.apb.append("STREAM_WAIT")
+            elif "irq_check" in step:
+                self.irq_check()
             else:
                 raise KeyError(f"unknown step {step}")
 
@@ -698,6 +708,56 @@ class CaseBuilder:
             raise ValueError("every accepted job must be waited for or halted in the timeline")
         self.final_checks()
         self.apb.append("END")
+
+    def event_counts(self):
+        ingest = self.model.ingest
+        return {"completed": self.model.completed, "dropped": len(self.model.dropped),
+                "frame_errors": ingest.frame_errors, "seq_errors": ingest.seq_errors,
+                "frames_dropped": ingest.frames_dropped}
+
+    # Causes raised since the last irq_check, or since reset. A job dropped by a halt may or may
+    # not have finished its ingest, so INGEST_DONE is left out unless a job completed.
+    def expected_causes(self):
+        r = self.regs
+        config = self.case.get("config", {})
+        strays = bool(config.get("strays")) or self.probe_strays
+        now = self.event_counts()
+        base = self.irq_base or dict.fromkeys(now, 0)
+        causes = self.halt_causes
+        mask = 0x1FF & ~r.IRQ_PUSH_REFUSED
+        if strays:
+            causes |= r.IRQ_PROTOCOL_ERROR
+            if (self.resets and config.get("strays")) or self.irq_base is not None:
+                mask &= ~r.IRQ_PROTOCOL_ERROR
+        if now["completed"] > max(base["completed"], self.done_cleared_at):
+            causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
+        elif self.irq_base is not None and now["dropped"] > base["dropped"]:
+            mask &= ~r.IRQ_INGEST_DONE
+        if now["frame_errors"] > base["frame_errors"]:
+            causes |= r.IRQ_FRAME_ERROR
+        if now["seq_errors"] > base["seq_errors"]:
+            causes |= r.IRQ_SEQUENCE_ERROR
+        if now["frames_dropped"] > base["frames_dropped"]:
+            causes |= r.IRQ_FRAME_DROPPED
+        return causes, mask
+
+    # With no job in the block, irq_o must follow the expected causes once they are enabled.
+    # They are then cleared, so the next check sees only new ones. A stray response can come
+    # at any time, so its cause is neither checked nor cleared here.
+    def irq_check(self):
+        r = self.regs
+        if self.model.queue_count() or self.halt_causes:
+            raise ValueError("irq_check needs an empty queue and no halt")
+        causes, mask = self.expected_causes()
+        self.apb.append("# interrupt causes")
+        if causes:
+            self.write(r.IRQ_ENABLE, causes)
+            self.apb.append("WAIT_IRQ 4")
+        self.read(r.IRQ_STATUS, causes, mask)
+        self.write(r.IRQ_STATUS, mask)
+        self.read(r.IRQ_STATUS, 0, mask)
+        self.enable_halt_irq()
+        self.irq_base = self.event_counts()
 
     def final_checks(self):
         r = self.regs
@@ -722,21 +782,7 @@ class CaseBuilder:
         self.read(r.STATUS, halted, r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY
                   | r.STATUS_MERGE_BUSY | r.STATUS_HALTED | r.STATUS_DRAINING)
 
-        causes = self.halt_causes
-        mask = 0x1FF & ~r.IRQ_PUSH_REFUSED
-        if strays:
-            causes |= r.IRQ_PROTOCOL_ERROR
-            if self.resets and config.get("strays"):
-                mask &= ~r.IRQ_PROTOCOL_ERROR
-        if completed > self.done_cleared_at:
-            causes |= r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
-        if ingest.frame_errors:
-            causes |= r.IRQ_FRAME_ERROR
-        if ingest.seq_errors:
-            causes |= r.IRQ_SEQUENCE_ERROR
-        if ingest.frames_dropped:
-            causes |= r.IRQ_FRAME_DROPPED
-        self.read(r.IRQ_STATUS, causes, mask)
+        self.read(r.IRQ_STATUS, *self.expected_causes())
 
     # files
 
@@ -767,6 +813,14 @@ class CaseBuilder:
                 read_client, write_client = BUFFER_CLIENTS[kind]
                 lines.append(f"region {base} {size} {desc.job_id} {tag} {read_client} "
                              f"{write_client}")
+            # the estimator reads the pyramid, and the testbench takes the last region that holds
+            # an address
+            if model.writes_pyramid(desc):
+                lay = model.layout(desc.width, desc.height, True)
+                for f in range(desc.frames):
+                    lines.append(f"region {desc.in_base + f * desc.frame_pitch + lay.o1} "
+                                 f"{lay.region - lay.o1} {desc.job_id} {tag} "
+                                 f"{PYRAMID_CLIENTS[0]} {PYRAMID_CLIENTS[1]}")
         for base, size in self.unchecked_ranges():
             lines.append(f"unchecked {base} {size}")
         if self.case.get("dump_out", True):
