@@ -119,12 +119,12 @@ bit-exact against the reference model.
 | RTL branches covered | >= 90% | 97.5% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 322 ps | `make synth` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 235 ps | `make synth` |
 | Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 7 parts run of 29, worst setup 91 ps, worst hold 13 ps | `make pnr` |
-| Idle gap over active dynamic power | <= 10% | 0.45% | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 25.98 mW (0.118 mW in the gap) | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 2.32 uJ (1.16 uJ dynamic) | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.35 mJ (1.17 mJ dynamic) | `make power` |
+| Idle gap over active dynamic power | <= 10% | 0.46% | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 25.32 mW (0.118 mW in the gap) | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 2.33 uJ (1.13 uJ dynamic) | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.36 mJ (1.14 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
 clocks. `make synth` times the netlist after `repair_design` has buffered
@@ -134,22 +134,22 @@ issues list what is short of its target.
 
 ## Size
 
-`make synth` gives 589,471 standard cells after buffering, 75,504 of them
-flops, 222 clock-gate cells and 193 RAM macros. The flat netlist keeps the
+`make synth` gives 436,977 standard cells after buffering, 60,003 of them
+flops, 234 clock-gate cells and 201 RAM macros. The flat netlist keeps the
 unit in the names of flops and macros only, so logic cells are counted for
-the whole block.
+the whole block. Flops in the table include the clock gates.
 
 | Unit | Flops | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
 |---|---|---|---|---|---|
 | tcn_ingress | 8,390 | 14 | 13 | 12 | 0 |
 | tcn_job_ctrl | 14,245 | 0 | 0 | 0 | 0 |
 | tcn_tile_fetch | 6,180 | 0 | 40 | 0 | 0 |
-| tcn_motion_est | 13,230 | 0 | 22 | 10 | 0 |
-| tcn_merge | 13,833 | 0 | 16 | 24 | 2 |
+| tcn_motion_est | 4,786 | 0 | 22 | 14 | 0 |
+| tcn_merge | 13,845 | 0 | 16 | 24 | 2 |
 | tcn_denoise | 8,021 | 22 | 4 | 4 | 4 |
-| tcn_out_write | 11,585 | 0 | 0 | 3 | 3 |
+| tcn_out_write | 4,750 | 0 | 0 | 7 | 3 |
 | top level | 20 | 0 | 0 | 0 | 0 |
-| total | 75,504 | 36 | 95 | 53 | 9 |
+| total | 60,237 | 36 | 95 | 61 | 9 |
 
 ## Power
 
@@ -215,12 +215,12 @@ The last run of `make power` gave these figures over 68,668 job cycles and
 
 | Figure | Job windows | Idle gaps |
 |---|---|---|
-| Dynamic power | 25.98 mW | 0.118 mW |
-| Sequential | 8.20 mW | 0.115 mW |
-| Combinational | 6.65 mW | 0.001 mW |
-| Clock | 1.49 mW | 0.002 mW |
-| RAM macros | 9.63 mW | 0.000 mW |
-| Leakage | 26.09 mW | 26.16 mW |
+| Dynamic power | 25.32 mW | 0.118 mW |
+| Sequential | 7.05 mW | 0.115 mW |
+| Combinational | 5.57 mW | 0.001 mW |
+| Clock | 1.27 mW | 0.002 mW |
+| RAM macros | 11.43 mW | 0.000 mW |
+| Leakage | 26.86 mW | 26.92 mW |
 
 In the gaps every unit gate and the pyramid builder's gate are closed, and
 the power left is that of the logic on the free clock:
@@ -231,7 +231,7 @@ the power left is that of the logic on the free clock:
 | `u_job_ctrl.u_regs` (APB decoder, interrupt) | 0.023 mW |
 | `u_job_ctrl.u_queue` (queue control) | 0.019 mW |
 | `u_ingress` (fork, job completion, frame list) | 0.012 mW |
-| other units (gate hold counters) and glue logic | 0.009 mW |
+| other units (gate hold counters) and glue logic | 0.010 mW |
 | `u_ingress.u_pyramid` | 0.000 mW |
 
 ## Layout
