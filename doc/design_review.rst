@@ -9,10 +9,10 @@ macros added cases 15 to 19. Cases 20 to 22 concern the RAM wrappers
 themselves. Case 23 was found by the idle-gap power measurement, cases 24
 and 25 concern the reach of the formal proofs, and case 26 concerns the
 timing constraints of the layout runs. Cases 27 and 29 were found by the
-gate-level simulation, and case 28 by the byte count of a scene whose blocks
-move independently. Each row gives the failing case, its severity, the change
-made, and the test, proof or run that covers it. Where a row's test does not
-reach the whole case, the row says so.
+gate-level simulation, case 28 by the byte count of a scene whose blocks
+move independently, and case 30 by the random job family. Each row gives the
+failing case, its severity, the change made, and the test, proof or run that
+covers it. Where a row's test does not reach the whole case, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -319,3 +319,16 @@ reach the whole case, the row says so.
      - ``make gls GLS_START=x`` on the netlist before the change, with
        these flops started at 0 (``GLS_ZERO``). The netlist with the change
        has not been simulated.
+   * - 30
+     - Two queued 2-frame jobs, where the last line of the first job's last
+       frame carries three beats after its ``WIDTH / 2``-th before
+       ``tlast`` and the next job's frames follow at once. The extra beats
+       were discarded, but no frame error was raised, because beats after
+       the end of a frame were flagged only while the job still expected
+       another frame.
+     - medium
+     - The stream raises the fault on the line's ``WIDTH / 2``-th beat when
+       it carries no ``tlast`` and ends the job's last frame. ``in_jc_last``
+       then comes one cycle later, so that the registered error is counted
+       against the job that is still ingesting.
+     - ``random_long_last_line``

@@ -131,21 +131,6 @@ Failing tests
        within one tile of an edge between blocks. The design matches the
        reference model bit for bit, and the merge rate (2.06 pixels per
        cycle) passes.
-   * - ``top/random_long_last_line``
-     - The stream fault table of the interface specification makes a line
-       that ends late a frame fault, and exempts only lines beyond
-       ``HEIGHT`` in a job's last frame. When the late line is the last
-       line of a job's last frame, the block discards the extra beats but
-       raises no frame error. ``FRAME_ERRORS`` reads 0 where 1 is expected,
-       and ``LAST_DONE.FRAME_ERROR`` and ``IRQ_STATUS.FRAME_ERROR`` stay
-       clear. Both jobs of the case are bit-exact, so the next job does not
-       take the extra beats. The same late line in an earlier frame, and a
-       short last line in a job's last frame, are flagged. The missing
-       ``tlast`` is visible on the line's last beat, so the block is taken
-       to be wrong. If the specification is changed to exempt this line
-       instead, the model and the case must follow it. The case was reduced
-       from a random case, and the random generator does not draw this
-       fault until the question is settled.
 
 Weaknesses
 ----------

@@ -53,6 +53,9 @@ tail still needs, because the next start can follow ``in_jc_last`` at once.
 
 Ingress pulses ``in_jc_last`` in the cycle where the last beat of the job's
 last frame (or the last padded beat) is taken, which frees the ingest stage.
+When that beat carries no ``tlast``, the line ends late and the pulse comes
+one cycle later, so that the registered frame error of that line still
+reaches the job while it is ingesting.
 It pulses ``in_jc_written`` with ``in_jc_written_tag`` when every write
 request of that job has been handed to the write master, no earlier than the
 cycle after the last request handshake. ``in_jc_events`` carries one-cycle

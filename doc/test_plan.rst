@@ -493,7 +493,7 @@ budget fails through the watchdog.
      - Reduced from a random case. The last line of a job's last frame
        carries three extra beats and the next job's frames follow at once.
        The job must report a frame error and the next job must not take
-       the beats. It fails (see the Known issues document).
+       the beats.
 
 Seeds 10001 to 11169 of the generator were run offline with
 ``scripts/run_random.py`` and all passed. They held 5,318 accepted jobs
@@ -501,9 +501,12 @@ Seeds 10001 to 11169 of the generator were run offline with
 error responses, 26 of them on pyramid reads), 2,648 stream faults,
 1,079 exposure-matched jobs, 593 refused pushes besides those of a halt,
 and 187 stray responses. They took 272 million cycles, from 110,510 to
-674,447 per seed. An earlier generator, which drew fault lines uniformly,
-ran seeds 1 to 235. Seed 117 failed on the late last line of a job's last
-frame, which ``random_long_last_line`` keeps, and the other 234 passed.
+674,447 per seed. The generator did not then place a long line last in a
+job's last frame. It does now, and seeds 20001 to 20060 were run with it
+and passed, three of them with such a line. An earlier generator, which
+drew fault lines uniformly, ran seeds 1 to 235. Seed 117 failed on the late
+last line of a job's last frame, which ``random_long_last_line`` keeps, and
+the other 234 passed.
 
 Bound checkers
 --------------

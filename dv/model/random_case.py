@@ -120,9 +120,8 @@ def draw_job(draw, small=False):
     return {"desc": desc, "scene": scene}
 
 
-# Lines and lengths favour the first and last ones. A long last line in a job's last frame is
-# not drawn, because the block does not flag it (see the Known issues document).
-def draw_fault(draw, desc, followed, last_frame):
+# Lines and lengths favour the first and last ones.
+def draw_fault(draw, desc, followed):
     width, height = desc["width"], desc["height"]
     kinds = [k for k in STREAM_FAULTS if followed or k not in ("few_lines", "sof_in_line")]
     kind = draw.pick(kinds)
@@ -131,8 +130,6 @@ def draw_fault(draw, desc, followed, last_frame):
     if kind == "short_line" or kind == "sof_in_line":
         return {"type": kind, "line": line, "beats": beats}
     if kind == "long_line":
-        if last_frame and line == height - 1:
-            line -= 1
         return {"type": kind, "line": line, "extra": draw.int(1, 8)}
     if kind == "few_lines":
         return {"type": kind, "lines": draw.pick([1, height - 1, draw.int(1, height - 1)])}
@@ -157,7 +154,7 @@ def draw_stream(draw, jobs, indices, fault_rate):
             item = {"job": index, "capture": capture, "frame_gap": draw.int(1, 64)}
             followed = n + 1 < len(frames) or position + 1 < len(indices)
             if draw.chance(fault_rate):
-                item["faults"] = [draw_fault(draw, desc, followed, n == len(frames) - 1)]
+                item["faults"] = [draw_fault(draw, desc, followed)]
             items.append(item)
     return items
 

@@ -58,6 +58,8 @@ module tcn_ingress_stream
   logic                                       armed_d;
   logic                                       frame_error_q;
   logic                                       frame_error_d;
+  logic                                       late_end_q;
+  logic                                       late_end;
   logic           [   FRAME_W-1:0]            frame_q;
   logic           [   FRAME_W-1:0]            frame_d;
   logic           [   FRAME_W-1:0]            next_frame_q;
@@ -183,7 +185,8 @@ module tcn_ingress_stream
     push           = 1'b0;
     push_px        = '0;
     push_row_last  = 1'b0;
-    job_last_o     = 1'b0;
+    late_end       = 1'b0;
+    job_last_o     = late_end_q;
     frame_push_o   = 1'b0;
 
     if (halt_i) begin
@@ -288,9 +291,17 @@ module tcn_ingress_stream
           pad_d          = 1'b0;
           overrun_d      = 1'b0;
           if ({1'b0, frame_now} == desc.frames - 1'b1) begin
-            job_last_o   = 1'b1;
             job_active_d = 1'b0;
             armed_d      = 1'b0;
+            if (advance_pad || advance_last) begin
+              job_last_o = 1'b1;
+            end else begin
+              // a late last line is flagged here, because no armed frame is left to catch its
+              // extra beats. in_jc_last waits a cycle, so the registered error still reaches
+              // the job controller while this job is ingesting.
+              fault    = 1'b1;
+              late_end = 1'b1;
+            end
           end else begin
             next_frame_d = frame_now + 1'b1;
             armed_d      = 1'b1;
@@ -337,6 +348,7 @@ module tcn_ingress_stream
       overrun_q      <= 1'b0;
       armed_q        <= 1'b0;
       frame_error_q  <= 1'b0;
+      late_end_q     <= 1'b0;
       frame_q        <= '0;
       next_frame_q   <= '0;
       col_q          <= '0;
@@ -353,6 +365,7 @@ module tcn_ingress_stream
       overrun_q      <= 1'b0;
       armed_q        <= 1'b0;
       frame_error_q  <= 1'b0;
+      late_end_q     <= 1'b0;
       frame_q        <= '0;
       next_frame_q   <= '0;
       col_q          <= '0;
@@ -361,7 +374,7 @@ module tcn_ingress_stream
       events_q       <= '0;
     end else begin
       hold_valid_q <= hold_valid_d;
-      if (job_last_o) begin
+      if (job_last_o || late_end) begin
         settle_q <= 2'd3;
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
@@ -373,6 +386,7 @@ module tcn_ingress_stream
       overrun_q               <= overrun_d;
       armed_q                 <= armed_d;
       frame_error_q           <= frame_error_d;
+      late_end_q              <= late_end;
       frame_q                 <= frame_d;
       next_frame_q            <= next_frame_d;
       col_q                   <= col_d;
