@@ -447,7 +447,6 @@ module tcn_fetch_sched
       burst_remaining_q   <= RunW'(read_last - read_first + 1'b1);
       row_first_q         <= read_first;
       row_beats_q         <= RunW'(read_last - read_first + 1'b1);
-      row_id_q            <= ROW_ID_W'({frame_q, 5'b0}) + ROW_ID_W'({frame_q, 2'b0});
       window_seq_q        <= seq_q;
       window_reads_q      <= need_read;
       held_vec_q[frame_q] <= vec_q;
@@ -462,20 +461,23 @@ module tcn_fetch_sched
       end else begin
         burst_offset_q    <= row_first_q;
         burst_remaining_q <= row_beats_q;
-        row_id_q          <= row_id_q + 1'b1;
       end
     end
   end
 
-  // reset although every job loads it before use, because the synthesized load also reads the
-  // old value and an unknown one then reaches the read address in gate-level simulation
+  // reset although every job loads them before use, because the synthesized load also reads
+  // the old value and an unknown one then reaches the read and store addresses in gate-level
+  // simulation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_addr_q <= '0;
+      row_id_q   <= '0;
     end else if (state_q == StGeometry4 && window_room) begin
       row_addr_q <= frame_base_q + AXI_ADDR_W'(row_offset_q);
+      row_id_q   <= ROW_ID_W'({frame_q, 5'b0}) + ROW_ID_W'({frame_q, 2'b0});
     end else if (req_valid_o && req_ready_i && !page_split) begin
       row_addr_q <= row_addr_q + AXI_ADDR_W'(raw_stride_q);
+      row_id_q   <= row_id_q + 1'b1;
     end
   end
 
