@@ -438,6 +438,15 @@ of the current RTL needs no `GLS_ZERO`. Its flops of these registers have a
 reset, so the patterns match nothing and `flop_init.py` stops with an
 error.
 
+A later netlist with these three resets failed the unknown start from cycle
+4,494, where the fetch window's row store was written at addresses with
+unknown upper bits and the merge output became unknown. The fetch
+scheduler's row store index (`row_id_q`) had no reset, and the synthesized
+logic that loads and increments it never cleared its unknown start value.
+With `GLS_ZERO='u_tile_fetch.u_sched.row_id_q*'` that netlist passes the
+unknown start in 7,671 cycles (compile 1 min 9 s, 5.3 GB, simulation 9 min
+20 s, 1.8 GB). The register now has a reset as well.
+
 An earlier netlist failed both starts with wrong and unknown output pixels
 from a mismatch between the netlist and the RTL in the fetch window. The
 window replicates the frame edges in `source_row` and `source_column`,
