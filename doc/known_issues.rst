@@ -59,7 +59,7 @@ Targets missed or not measured
      - State
    * - Timing at 2.60 ns on ASAP7
      - Met by the whole block only before placement. ``make synth`` gives
-       a worst setup slack of 322 ps at the slow corner with ideal clocks,
+       a worst setup slack of 316 ps at the slow corner with ideal clocks,
        no wires and data pins only, after ``repair_design`` has buffered
        the nets above the library's slew and capacitance limits. Without
        that buffering the write lanes of the packed register files, each
@@ -142,10 +142,11 @@ Weaknesses
    * - Weakness
      - Detail
    * - Macro count
-     - ``make synth`` places 193 RAM macros, where tens were planned: the
+     - ``make synth`` places 201 RAM macros, where tens were planned: the
        fetcher 40 (its row store 36, its reorder buffer 4), the merge 42,
-       the estimator 32, ingress 39, the denoiser 34 (the row carry 22, the
-       line, column and threshold buffers 12) and the writer 6. Apart from
+       the estimator 36, ingress 39, the denoiser 34 (the row carry 22, the
+       line, column and threshold buffers 12) and the writer 10 (the curve
+       banks 4). Apart from
        the packed ones, every register-file array uses more than half of
        each macro word, so write lanes would not shrink it further. The
        ingress defect line buffers are 14 one-port macros whose 24-bit
@@ -177,7 +178,9 @@ Weaknesses
        32 x 46 register files would take 14 macros instead of 10. The
        kept-beat store grew from 8 to 16 register files of 128 x 64 to hold
        the beats of three G2 windows per frame beside those of the G1
-       window, and uses 56 of every frame's 64 words.
+       window, and uses 56 of every frame's 64 words. The two reference
+       row stores (32 words of 128 bits) use half the words of their four
+       64 x 64 register files.
    * - Estimator read port
      - An estimator that stops taking read data keeps its read IDs, which
        leaves fewer for window reads.

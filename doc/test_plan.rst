@@ -575,10 +575,10 @@ when any instance of its module reaches it.
      - Measured
    * - Lines
      - 90%
-     - 97.5% (1350 of 1384)
+     - 97.7% (1373 of 1406)
    * - Branches
      - 90%
-     - 97.6% (1450 of 1486)
+     - 98.0% (1494 of 1524)
 
 Waived lines are listed with a reason each beside the coverage target, and
 only lines that cannot be reached by design are waived (defaults of case

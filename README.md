@@ -89,7 +89,9 @@ make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
-then `make mutants`. It took 22 minutes on 8 cores.
+then `make mutants`. Its last run on a clean clone took 29 minutes on 8
+cores next to a synthesis and a layout run, and ended with 91 passed, 0
+failed.
 
 ## Measured results
 
@@ -115,11 +117,11 @@ bit-exact against the reference model.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL lines covered | >= 90% | 97.6% | `make coverage` |
-| RTL branches covered | >= 90% | 97.5% | `make coverage` |
+| RTL lines covered | >= 90% | 97.7% | `make coverage` |
+| RTL branches covered | >= 90% | 98.0% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 235 ps | `make synth` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 316 ps | `make synth` |
 | Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 7 parts run of 29, worst setup 91 ps, worst hold 13 ps | `make pnr` |
 | Idle gap over active dynamic power | <= 10% | 0.46% | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 25.32 mW (0.118 mW in the gap) | `make power` |
@@ -134,22 +136,22 @@ issues list what is short of its target.
 
 ## Size
 
-`make synth` gives 436,977 standard cells after buffering, 60,003 of them
+`make synth` gives 436,474 standard cells after buffering, 59,992 of them
 flops, 234 clock-gate cells and 201 RAM macros. The flat netlist keeps the
 unit in the names of flops and macros only, so logic cells are counted for
 the whole block. Flops in the table include the clock gates.
 
 | Unit | Flops | fakeram7_2048x39 | fakeregfile_128x64 | fakeregfile_64x64 | fakeregfile_32x46 |
 |---|---|---|---|---|---|
-| tcn_ingress | 8,390 | 14 | 13 | 12 | 0 |
+| tcn_ingress | 8,391 | 14 | 13 | 12 | 0 |
 | tcn_job_ctrl | 14,245 | 0 | 0 | 0 | 0 |
 | tcn_tile_fetch | 6,180 | 0 | 40 | 0 | 0 |
 | tcn_motion_est | 4,786 | 0 | 22 | 14 | 0 |
-| tcn_merge | 13,845 | 0 | 16 | 24 | 2 |
+| tcn_merge | 13,833 | 0 | 16 | 24 | 2 |
 | tcn_denoise | 8,021 | 22 | 4 | 4 | 4 |
 | tcn_out_write | 4,750 | 0 | 0 | 7 | 3 |
 | top level | 20 | 0 | 0 | 0 | 0 |
-| total | 60,237 | 36 | 95 | 61 | 9 |
+| total | 60,226 | 36 | 95 | 61 | 9 |
 
 ## Power
 
