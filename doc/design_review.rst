@@ -276,8 +276,8 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        after placement and time its recovery and removal checks at both
        corners.
      - ``make pnr``, whose report gives the reset's recovery and removal
-       slack of each part at both corners. Seven of the 29 parts have been
-       run, and all seven meet them.
+       slack of each part at both corners. 17 of the 36 parts have been
+       run to the end, and all of them meet them.
    * - 27
      - The fetch window replicated the frame edges with ``coord_t'(y[0])``
        inside a function. Simulation zero-extends the bit, and the
@@ -309,16 +309,16 @@ covers it. Where a row's test does not reach the whole case, the row says so.
      - With every flop unknown at gate level, the first merge read address
        and the first AW address carried unknown bits, and the estimator
        reader clocked its kept-beats RAM with an unknown read enable. The
-       synthesized loads of ``row_addr_q`` (fetch scheduler) and
-       ``address_q`` (output rectangle) also read their old values, and the
-       read enable came from ``load_q.reuse``, which a job without
-       alignment never loads. Silicon starts at 0 or 1 and is not affected.
+       synthesized loads of ``row_addr_q`` and ``row_id_q`` (fetch
+       scheduler) and ``address_q`` (output rectangle) also read their old
+       values, and the read enable came from ``load_q.reuse``, which a job
+       without alignment never loads. Silicon starts at 0 or 1 and is not
+       affected.
      - low
-     - Both address registers have a reset, and the kept-beats read is
+     - The three registers have a reset, and the kept-beats read is
        enabled only outside the reader's idle state.
-     - ``make gls GLS_START=x`` on the netlist before the change, with
-       these flops started at 0 (``GLS_ZERO``). The netlist with the change
-       has not been simulated.
+     - ``make gls GLS_START=x`` with both gate-level cases on the netlist
+       of the current RTL
    * - 30
      - Two queued 2-frame jobs, where the last line of the first job's last
        frame carries three beats after its ``WIDTH / 2``-th before

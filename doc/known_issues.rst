@@ -14,39 +14,21 @@ Features not complete
    * - Item
      - State
    * - Layout
-     - ``make pnr`` lays the block out in 29 parts, the submodules of the
-       seven units, because every unit is above the 35,000 cells that one
-       run may take on the build machine. Seven parts have been run to the
-       end: ``tcn_ingress_stream``, the part with the least slack before
-       placement, ``tcn_merge_accum`` with its 16 macros,
-       ``tcn_fetch_sched``, ``tcn_ingress_wr_arb``, ``tcn_dn_seq``,
-       ``tcn_merge_pass`` and ``tcn_out_stats``. All seven meet setup and
-       hold at the WC and BC corners with no DRC violation (worst setup
-       slack 91 ps in ``tcn_ingress_stream``, worst hold slack 13 ps), and
-       their figures are in the layout section of the README. The other 22
-       parts have not been laid out. Three of them are above the limit:
-       ``tcn_job_queue`` (51,726 cells), ``tcn_me_search`` (69,081) and
-       ``tcn_fetch_window`` (54,525). They need a run alone on the machine
-       or a split one level further down. ``tcn_out_curve`` had 69,399
-       cells with its banks in flops. With the banks in four register
-       files, a generic Yosys synthesis of the part alone gives 6,045
-       cells against 43,546 for the flop version, and the flow has not
-       been run on it since.
-       Each part is timed against the port budget of the constraints, not
-       against its neighbours, and the logic of the unit tops and of
-       ``tcn_hdr_top`` is in no part, so no layout of the whole block
-       exists.
-   * - Gate-level simulation
-     - ``make gls`` runs the synthesized netlist of the whole block in
-       Icarus Verilog on one two-frame case without alignment or the
-       denoiser. On the netlist with the fetch window fix, the case passes
-       with random start values. With every flop unknown it passes only
-       when the fetch scheduler's ``row_addr_q``, the output rectangle's
-       ``address_q`` and the estimator reader's ``load_q.reuse`` start at
-       0, because gate-level pessimism keeps them unknown. The RTL now
-       resets the two registers and no longer reads the third while idle,
-       but no netlist with these changes has been simulated. No case with
-       alignment or the denoiser has been run at gate level.
+     - ``make pnr`` lays the block out in 36 parts, the submodules of the
+       seven units and the own logic of each unit top, because every unit
+       is above the 35,000 cells that one run may take on the build
+       machine. 17 parts have been run to the end, and all of them meet
+       setup and hold at the WC and BC corners with no DRC violation (worst
+       setup slack 91 ps in ``tcn_ingress_stream``, worst hold slack 0.6 ps
+       in ``tcn_ingress_pack``). Their figures are in the layout section of
+       the README. ``tcn_out_write_glue`` and ``tcn_denoise_glue`` fail hold
+       in the clock tree step, where repair reaches the flow's buffer limit
+       with the worst hold slack at -25 ps and -82 ps. 17 parts have not
+       been laid out, which at the rate of the runs so far takes about a
+       day and a half of the machine, and ``tcn_job_queue`` (51,726 cells)
+       is above the limit. Each part is timed against the port budget of
+       the constraints, not against its neighbours, and no layout of the
+       whole block as one exists.
 
 Targets missed or not measured
 ------------------------------
@@ -67,8 +49,8 @@ Targets missed or not measured
        The reset is left out of that timing and driven by an ideal edge,
        because it has no buffer tree before placement. Hold is not checked
        there. After routing, with propagated clocks and extracted
-       parasitics, setup and hold are met at both corners by the seven
-       layout parts run so far (see Layout above) and not measured for the
+       parasitics, setup and hold are met at both corners by the 17 layout
+       parts run to the end (see Layout above) and not measured for the
        others.
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene

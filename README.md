@@ -58,6 +58,42 @@ The RTL is hand-written SystemVerilog for one clock near 384 MHz on ASAP7.
 What is missing or short of its target is listed in
 [known issues](doc/known_issues.rst).
 
+## Release 1.0
+
+This is release 1.0 of Tacna-HDR. It contains the RTL of the seven units
+and the top (`rtl/`), the reference model, testbenches, checkers, proofs
+and mutant table (`dv/`), the register header (`sw/`), the synthesis,
+power, layout and gate-level flows (`syn/`, `dv/gls/`) and the documents
+below. The known issues list no missing or reduced feature. The
+figures are in the tables below, each beside its target and the case or
+make target that measured it. The synthesis, power and gate-level figures
+and the last CI run are from the RTL of this release.
+
+Not met or not run in this release, each with its entry in the known
+issues:
+
+- Layout: the block is laid out in 36 parts, and 17 of them are
+  routed and meet setup and hold at both corners with no DRC violation.
+  Two glue parts fail hold in the clock tree step (worst -82 ps), and 17
+  parts have not been laid out, among them `tcn_job_queue`, which is above
+  the per-run limit. No layout of the whole block as one exists.
+- AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
+  blocks each move on their own, moves 1.142 of the ideal bytes against at
+  most 1.12.
+- Alignment: four cases get vectors other than the scene's motion in a
+  few tiles, bit-exact with the model. In `align_three_seeds`,
+  `align_independent4` and `align_independent8` these tiles lie near the
+  edges of blocks that move on their own, and in `align_bracket_clip` the
+  tile is a clipped highlight. They are listed known failures and do not
+  fail `make test`.
+- Stream faults: a complete last line of a frame without `tlast`, followed
+  at once by a start of frame, raises no frame error in the design, where
+  the model counts one. The specification does not decide the case.
+- Timing after placement is measured only in the layout parts that have
+  been run.
+
+No known issue is a data corruption, a hang or a lost interrupt.
+
 ## Documents
 
 - [Interface specification](doc/interface.rst): ports, registers,
@@ -122,9 +158,10 @@ bit-exact against the reference model.
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 316 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 7 parts run of 29, worst setup 91 ps, worst hold 13 ps | `make pnr` |
-| Idle gap over active dynamic power | <= 10% | 0.46% | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 25.32 mW (0.118 mW in the gap) | `make power` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 17 of 36 parts run to the end (worst setup 91 ps, worst hold 0.6 ps). Two glue parts fail hold in the clock tree step (worst -82 ps), and 17 parts have not been run | `make pnr` |
+| Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
+| Idle gap over active dynamic power | <= 10% | 0.47% | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 25.33 mW (0.118 mW in the gap) | `make power` |
 | Energy per merged 128x64 frame, dynamic and leakage | none | 2.33 uJ (1.13 uJ dynamic) | `make power` |
 | Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.36 mJ (1.14 mJ dynamic) | `make power` |
 
@@ -157,8 +194,8 @@ the whole block. Flops in the table include the clock gates.
 
 `make power` reads the netlist of the last `make synth` into OpenSTA with
 register activity from a simulation of `power_video`, four aligned
-two-exposure 128x64 video jobs with the curve on and the denoiser off, each
-followed by an idle gap longer than the job. The case is also checked
+two-exposure 128x64 video jobs with the curve on and the denoiser off, with
+an idle gap longer than a job after each of the first three. The case is also checked
 against the model. `syn/power_vcd.py` cuts the VCD into an active file (the
 job windows, from push to `JOB_DONE`) and a gap file (the idle gaps), and
 `report_power` runs once on each. The target fails when the gap is above
@@ -217,9 +254,9 @@ The last run of `make power` gave these figures over 68,668 job cycles and
 
 | Figure | Job windows | Idle gaps |
 |---|---|---|
-| Dynamic power | 25.32 mW | 0.118 mW |
-| Sequential | 7.05 mW | 0.115 mW |
-| Combinational | 5.57 mW | 0.001 mW |
+| Dynamic power | 25.33 mW | 0.118 mW |
+| Sequential | 7.05 mW | 0.116 mW |
+| Combinational | 5.58 mW | 0.001 mW |
 | Clock | 1.27 mW | 0.002 mW |
 | RAM macros | 11.43 mW | 0.000 mW |
 | Leakage | 26.86 mW | 26.92 mW |
@@ -229,7 +266,7 @@ the power left is that of the logic on the free clock:
 
 | Block | Gap dynamic power |
 |---|---|
-| `u_ingress.u_stream` (stream parser) | 0.053 mW |
+| `u_ingress.u_stream` (stream parser) | 0.054 mW |
 | `u_job_ctrl.u_regs` (APB decoder, interrupt) | 0.023 mW |
 | `u_job_ctrl.u_queue` (queue control) | 0.019 mW |
 | `u_ingress` (fork, job completion, frame list) | 0.012 mW |
@@ -284,10 +321,10 @@ activity, for comparing parts only.
 
 Cells are standard cells after the flow's synthesis of the part alone on
 the current RTL, and macros are counted apart. Slack is the part's worst
-setup endpoint in `make synth` of the whole block on an earlier RTL, and
-the glue parts have none yet. `tcn_merge_weight` and `tcn_dn_filter`
-have one instance per lane, and one run covers both. The parts hold 193
-macros.
+setup endpoint in the `make synth` run of the Size section, and
+`tcn_job_ctrl_glue` has no flop to end a path. `tcn_merge_weight` and
+`tcn_dn_filter` have one instance per lane, and one run covers both. The
+parts hold 201 macros.
 
 A part named `<unit>_glue` holds the logic of a unit top that lies in no
 submodule: the clock gate, the FIFOs, the job settings and the registers
@@ -312,58 +349,54 @@ ports even where the glue has no flops (`tcn_job_ctrl_glue`).
 cannot black-box a module with a type parameter, so `tcn_fifo` always stays
 inside.
 
-`tcn_out_write_glue` and `tcn_merge_glue` were taken through floorplan and
-placement with 2 threads. The 1,175 ports of `tcn_out_write_glue` take a
-core utilization of 15%, and its worst setup slack after detailed placement
-is 574 ps. The 5,313 ports of `tcn_merge_glue` take 4%, and its worst setup
-slack is 521 ps.
-
-`tcn_job_queue`, `tcn_out_curve`, `tcn_me_search` and `tcn_fetch_window` are
-above the limit, and `tcn_merge_drain` and `tcn_me_reader` are just at it.
-Below `tcn_me_search` and `tcn_fetch_window` there are only RAM wrappers,
-FIFOs and the arithmetic of `tcn_me_sad` (7,565 cells) and `tcn_me_compare`
-(3,203 cells). With those black-boxed, `tcn_me_search` keeps 55,266 cells
-and `tcn_fetch_window` with its row store black-boxed keeps 48,335, so these
-two stay whole parts.
+`tcn_job_queue` (51,726 cells) is the one part above the limit, and
+`tcn_merge_drain` and `tcn_me_reader` are just at it. Four parts were
+brought down by changes to the RTL: the curve banks moved from flops into
+register files (`tcn_out_curve`, 69,399 to 8,323 cells), the estimator's
+reference rows, which sat exactly at the wrapper's flop limit, moved into
+register files (`tcn_me_search`, 67,321 to 20,710), the fetch window picks
+each output lane's column before its pixels (`tcn_fetch_window`, 53,697 to
+32,471), and the job queue no longer tests the enable of its gated banks
+inside them (`tcn_job_queue`, 76,189 to 51,726).
 
 | Part | Unit | Cells | Macros | Slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
-| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 321 | passed |
-| tcn_merge_accum | tcn_merge | 6,766 | 16 | 767 | passed |
-| tcn_fetch_axi_rd | tcn_tile_fetch | 11,635 | 4 | 768 | running |
-| tcn_merge_weight | tcn_merge | 25,075 | 0 | 873 | not run yet |
-| tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 895 | not run yet |
-| tcn_me_reader | tcn_motion_est | 35,448 | 16 | 907 | not run yet |
-| tcn_merge_drain | tcn_merge | 35,993 | 2 | 921 | not run yet |
-| tcn_dn_window | tcn_denoise | 29,819 | 0 | 927 | not run yet |
-| tcn_dn_filter | tcn_denoise | 10,058 | 0 | 928 | not run yet |
-| tcn_ingress_pyramid | tcn_ingress | 31,921 | 22 | 934 | not run yet |
-| tcn_job_queue | tcn_job_ctrl | 51,726 | 0 | 946 | over the limit, not run |
-| tcn_me_search | tcn_motion_est | 67,321 | 10 | 984 | over the limit, not run |
-| tcn_fetch_sched | tcn_tile_fetch | 10,859 | 0 | 993 | passed |
-| tcn_fetch_window | tcn_tile_fetch | 53,697 | 36 | 993 | over the limit, not run |
-| tcn_me_sched | tcn_motion_est | 8,789 | 6 | 1,005 | not run yet |
-| tcn_ingress_defect | tcn_ingress | 16,282 | 14 | 1,006 | not run yet |
-| tcn_out_rect | tcn_out_write | 9,631 | 3 | 1,023 | not run yet |
-| tcn_out_curve | tcn_out_write | 69,399 | 0 | 1,028 | over the limit, not run |
-| tcn_ingress_pack | tcn_ingress | 5,302 | 3 | 1,074 | not run yet |
-| tcn_job_regs | tcn_job_ctrl | 12,958 | 0 | 1,137 | not run yet |
-| tcn_out_axi_wr | tcn_out_write | 10,308 | 3 | 1,238 | not run yet |
-| tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,242 | not run yet |
-| tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,263 | not run yet |
-| tcn_merge_window | tcn_merge | 19,510 | 24 | 1,283 | not run yet |
-| tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,307 | passed |
-| tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,660 | passed |
-| tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,674 | passed |
-| tcn_dn_store | tcn_denoise | 11,891 | 34 | 1,766 | not run yet |
-| tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 1,993 | passed |
-| tcn_job_ctrl_glue | tcn_job_ctrl | 212 | 0 | - | not run yet |
-| tcn_ingress_glue | tcn_ingress | 773 | 0 | - | passed |
-| tcn_motion_est_glue | tcn_motion_est | 1,178 | 0 | - | not run yet |
-| tcn_tile_fetch_glue | tcn_tile_fetch | 2,190 | 0 | - | not run yet |
-| tcn_merge_glue | tcn_merge | 11,318 | 0 | - | placed only |
-| tcn_denoise_glue | tcn_denoise | 7,261 | 0 | - | not run yet |
-| tcn_out_write_glue | tcn_out_write | 1,865 | 0 | - | placed only |
+| tcn_ingress_stream | tcn_ingress | 2,656 | 0 | 316 | passed |
+| tcn_ingress_pyramid | tcn_ingress | 31,921 | 22 | 375 | not run |
+| tcn_merge_accum | tcn_merge | 6,766 | 16 | 657 | passed |
+| tcn_dn_threshold | tcn_denoise | 10,420 | 0 | 769 | passed |
+| tcn_merge_weight | tcn_merge | 24,761 | 0 | 780 | not run |
+| tcn_dn_filter | tcn_denoise | 10,058 | 0 | 793 | not run |
+| tcn_merge_drain | tcn_merge | 35,993 | 2 | 819 | not run |
+| tcn_fetch_window | tcn_tile_fetch | 32,471 | 36 | 820 | not run |
+| tcn_fetch_sched | tcn_tile_fetch | 10,618 | 0 | 865 | passed |
+| tcn_me_sched | tcn_motion_est | 8,789 | 6 | 872 | not run |
+| tcn_me_reader | tcn_motion_est | 35,545 | 16 | 874 | not run |
+| tcn_dn_window | tcn_denoise | 29,819 | 0 | 895 | not run |
+| tcn_out_rect | tcn_out_write | 9,622 | 3 | 915 | not run |
+| tcn_fetch_axi_rd | tcn_tile_fetch | 11,635 | 4 | 933 | passed |
+| tcn_me_search | tcn_motion_est | 20,710 | 14 | 943 | not run |
+| tcn_job_queue | tcn_job_ctrl | 51,726 | 0 | 993 | over the limit, not run |
+| tcn_job_regs | tcn_job_ctrl | 12,958 | 0 | 1,038 | not run |
+| tcn_ingress_defect | tcn_ingress | 16,282 | 14 | 1,044 | not run |
+| tcn_out_curve | tcn_out_write | 8,323 | 4 | 1,048 | passed |
+| tcn_ingress_pack | tcn_ingress | 5,302 | 3 | 1,065 | passed |
+| tcn_ingress_glue | tcn_ingress | 773 | 0 | 1,172 | passed |
+| tcn_out_write_glue | tcn_out_write | 1,865 | 0 | 1,203 | hold failed in the clock tree step |
+| tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,206 | passed |
+| tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,239 | passed |
+| tcn_out_axi_wr | tcn_out_write | 10,308 | 3 | 1,270 | not run |
+| tcn_merge_window | tcn_merge | 19,510 | 24 | 1,360 | not run |
+| tcn_tile_fetch_glue | tcn_tile_fetch | 2,190 | 0 | 1,510 | passed |
+| tcn_out_stats | tcn_out_write | 2,329 | 0 | 1,525 | passed |
+| tcn_merge_glue | tcn_merge | 11,318 | 0 | 1,543 | not run |
+| tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,616 | passed |
+| tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,634 | passed |
+| tcn_denoise_glue | tcn_denoise | 7,261 | 0 | 1,655 | hold failed in the clock tree step |
+| tcn_dn_store | tcn_denoise | 11,925 | 34 | 1,691 | not run |
+| tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 2,006 | passed |
+| tcn_motion_est_glue | tcn_motion_est | 1,178 | 0 | 2,066 | passed |
+| tcn_job_ctrl_glue | tcn_job_ctrl | 212 | 0 | - | passed |
 
 ### Results
 
@@ -382,23 +415,42 @@ the peak of its largest step.
 | tcn_dn_seq | 1,314 | 0 | 182 | 48.1% | 648.1 | 862.1 | 19.4 | 48.1 | 0 | 0.25 | 0:09 | 2.5 |
 | tcn_merge_pass | 1,915 | 0 | 267 | 54.2% | 655.9 | 863.4 | 14.7 | 49.5 | 0 | 0.37 | 0:12 | 1.6 |
 | tcn_out_stats | 2,599 | 0 | 360 | 48.9% | 572.2 | 816.7 | 23.9 | 51.4 | 0 | 0.54 | 0:10 | 1.6 |
+| tcn_dn_threshold | 10,280 | 0 | 1,374 | 45.7% | 611.5 | 1,272.7 | 36.2 | 38.7 | 0 | 4.69 | 0:27 | 3.8 |
+| tcn_fetch_axi_rd | 12,587 | 4 | 2,788 | 47.1% | 457.4 | 771.9 | 27.1 | 36.6 | 0 | 3.46 | 1:03 | 4.9 |
 | tcn_ingress_glue | 1,019 | 0 | 125 | 52.7% | 747.2 | 902.2 | 7.3 | 38.7 | 0 | 0.17 | 0:07 | 1.2 |
+| tcn_job_ctrl_glue | 296 | 0 | 27 | 56.8% | 670.0 | 883.7 | 387.1 | 319.4 | 0 | 0.01 | 0:02 | 1.0 |
+| tcn_job_validate | 4,409 | 0 | 518 | 11.2% | 230.3 | 662.3 | 18.0 | 51.7 | 0 | 0.97 | 0:12 | 3.4 |
+| tcn_motion_est_glue | 1,581 | 0 | 210 | 53.2% | 745.7 | 902.6 | 9.3 | 51.2 | 0 | 0.32 | 0:06 | 1.7 |
+| tcn_tile_fetch_glue | 2,239 | 0 | 307 | 46.4% | 723.1 | 893.7 | 5.5 | 51.5 | 0 | 0.56 | 0:08 | 2.0 |
+| tcn_merge_stats | 5,052 | 0 | 690 | 47.4% | 575.1 | 831.9 | 11.7 | 49.2 | 0 | 0.85 | 0:15 | 3.6 |
+| tcn_ingress_pack | 5,997 | 3 | 1,553 | 47.2% | 734.7 | 898.3 | 26.0 | 0.6 | 0 | 6.03 | 0:22 | 3.3 |
+| tcn_out_curve | 8,816 | 4 | 1,999 | 46.6% | 488.4 | 907.1 | 10.6 | 36.1 | 0 | 5.24 | 0:25 | 4.1 |
 
-`tcn_fetch_sched` was run first, before the slack of the whole block was
-known, and the other parts follow `PNR_PARTS`. The first run of
+Every part of the table was laid out from the current RTL except
+`tcn_fetch_sched`, whose row address and row store index have been
+given a reset since its run. `tcn_job_ctrl_glue` has no sequential cells, so
+its reset recovery and removal figures do not apply. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
-sized for 45%, and its second run at 4% passed. The four smallest parts
-(`tcn_ingress_wr_arb`, `tcn_dn_seq`, `tcn_merge_pass` and `tcn_out_stats`)
-and `tcn_ingress_glue` were run with `PNR_CORES=2`. The first run of
-`tcn_ingress_glue` stopped in the clock tree step, where no tree had been
-built behind the clock gate and hold repair reached its buffer limit. Its
-second run, with the port buffer removed and the gated neighbours timed at
-the gate output, inserted 139 hold buffers there and passed. Most of them
-delay inputs from the free-running side (`u_stream`, the job controller
-and `rst_ni`), which reach flops with a clock latency near 240 ps, because
-CTS delays the free-running flops to the latency of the gated tree. The
-parts marked "not run yet" have not been laid out, and the four above the
-limit need the machine to themselves or a split one level further down.
+sized for 45%, and its second run at 4% passed. The small parts and the
+glue parts were run with `PNR_CORES=2` or 4, one run at a time.
+
+The glue parts first stopped in the clock tree step, where no tree had been
+built behind the clock gate and hold repair reached the flow's buffer limit.
+With the port buffers removed and the gated neighbours timed at the gate
+output, four of them pass. Their hold repair inserts many buffers (139 in
+`tcn_ingress_glue`) on inputs from the free-running side (`u_stream`, the
+job controller and `rst_ni`), which reach flops with a clock latency near
+240 ps, because CTS delays the free-running flops to the latency of the
+gated tree. `tcn_out_write_glue` and `tcn_denoise_glue` still fail there.
+Hold repair after CTS reaches the flow's buffer limit with the worst hold slack at
+-25 ps and -82 ps, on flops of the glue that take data from the
+free-running side and from neighbours' ports timed at `clk_i`.
+
+17 of the 36 parts have not been laid out: `tcn_ingress_pyramid`, `tcn_merge_weight`, `tcn_dn_filter`, `tcn_merge_drain`, `tcn_fetch_window`, `tcn_me_sched`, `tcn_me_reader`, `tcn_dn_window`, `tcn_out_rect`, `tcn_me_search`, `tcn_job_queue`, `tcn_job_regs`, `tcn_ingress_defect`, `tcn_out_axi_wr`, `tcn_merge_window`, `tcn_merge_glue`, `tcn_dn_store`. At the rate of the runs
+above, one run at a time, they need about a day and a half of the
+machine. No layout of the whole block as one exists, and each part is
+timed against the port budget of the constraints, not against its
+neighbours.
 
 ## Gate-level simulation
 
@@ -406,82 +458,65 @@ limit need the machine to themselves or a split one level further down.
 a four-state simulator, with the platform's RVT standard-cell models and the
 testbench's own models of the RAM macros. `GLS_NETLIST` selects another
 netlist, and the target fails when the netlist is missing. The testbench
-plays `dv/gls/gls_merge.json` from the reference model: a 64x64 two-frame
-video job at gains 1 and 2 with a clipped highlight and statistics on,
-without alignment, which takes 7,670 cycles on the RTL. It requires every
-valid, ready, `irq_o` and AXI handshake output to be known in every cycle
-after reset, and the memory image, output image and statistics to match the
-model bit for bit ([verification](dv/README.rst) lists its checks). `make
-gls-rtl` runs the same testbench and case on the RTL in Verilator, where it
-passes in about a minute.
+plays a case from the reference model and requires every valid, ready,
+`irq_o` and AXI handshake output to be known in every cycle after reset,
+and the memory image, output image and statistics to match the model bit
+for bit ([verification](dv/README.rst) lists its checks). `make gls-rtl`
+runs the same testbench and case on the RTL in Verilator, where it passes
+in about a minute. `GLS_CASE` selects the case:
+
+| Case | Job | Cycles on the RTL |
+|---|---|---|
+| `dv/gls/gls_merge.json` (default) | a 64x64 two-exposure video pair at gains 1 and 2 with a clipped highlight and statistics on, without alignment | 7,670 |
+| `dv/gls/gls_full.json` | a 96x64 two-exposure video pair with alignment, the denoiser, the curve and statistics on, the short frame moved by (6, -4) | 14,530 |
 
 Flops without a reset start at random values, as in silicon, and flops with
 a reset and the macro contents start unknown. `GLS_START=x` starts every
 flop unknown. `GLS_ZERO` lists patterns of flop names that start at 0 in
 either mode, which stands in for a reset on them until the next synthesis.
-The run takes one core. Both starts were run on the netlist of `make synth`
-with the fetch window fix below (590,104 cells), which predates the three
-changes for the unknown start, so the unknown start was run with
-`GLS_ZERO` set as given below.
+A run takes one core. These runs used the netlist of the Size section:
 
-| Start | Compile | Simulation | Result |
-|---|---|---|---|
-| Random in flops without a reset | 1 min 29 s, 6.4 GB | 10 min 37 s, 2.2 GB | Passes in 7,672 cycles, handshakes known throughout, output image and statistics as the model's |
-| Unknown in every flop, with `GLS_ZERO` as below | 1 min 13 s, 6.3 GB | 11 min 3 s, 2.2 GB | Passes in 7,671 cycles, handshakes known from the end of reset, output image and statistics as the model's |
+| Case | Start | Compile | Simulation | Result |
+|---|---|---|---|---|
+| `gls_merge` | random in flops without a reset | 47 s, 4.8 GB | 9 min 29 s, 1.7 GB | passes in 7,672 cycles |
+| `gls_merge` | unknown in every flop | 53 s, 4.7 GB | 9 min 31 s, 1.7 GB | passes in 7,671 cycles |
+| `gls_full` | unknown in every flop | 46 s, 4.7 GB | 22 min 31 s, 1.7 GB | passes in 14,531 cycles |
+| `gls_full` | random in flops without a reset | 56 s, 4.8 GB | 23 min 45 s, 1.7 GB | passes in 14,532 cycles |
 
 ```
-make gls GLS_NETLIST=<netlist>
-make gls GLS_NETLIST=<netlist> GLS_START=x
-make gls GLS_NETLIST=<netlist> GLS_START=x GLS_ZERO='u_tile_fetch.u_sched.row_addr_q* u_out_write.u_rect.address_q* u_motion_est.u_reader.load_q[0]*'
+make gls
+make gls GLS_START=x
+make gls GLS_START=x GLS_CASE=dv/gls/gls_full.json
 ```
 
-The last line is for a netlist of the RTL before these changes. A netlist
-of the current RTL needs no `GLS_ZERO`. Its flops of these registers have a
-reset, so the patterns match nothing and `flop_init.py` stops with an
-error.
+Gate-level simulation found two kinds of fault. A netlist failed both
+starts with wrong and unknown output pixels from a mismatch between the
+netlist and the RTL in the fetch window. The window replicates the frame
+edges in `source_row` and `source_column`, which returned `coord_t'(y[0])`
+or `coord_t'(x[0])` for a coordinate before the first row or column. A
+bit-select is unsigned, so Icarus and Verilator zero-extend it and window
+row -1 reads frame row 1. Inside a function, the synthesis front end
+(`read_slang`) sign-extends it, so the netlist read row -1 instead and, in
+the first window of the second frame, a store row that was never written.
+The functions now mask the parity (`y & 1`), which `read_slang` synthesizes
+as simulated.
 
-A later netlist with these three resets failed the unknown start from cycle
-4,494, where the fetch window's row store was written at addresses with
-unknown upper bits and the merge output became unknown. The fetch
-scheduler's row store index (`row_id_q`) had no reset, and the synthesized
-logic that loads and increments it never cleared its unknown start value.
-With `GLS_ZERO='u_tile_fetch.u_sched.row_id_q*'` that netlist passes the
-unknown start in 7,671 cycles (compile 1 min 9 s, 5.3 GB, simulation 9 min
-20 s, 1.8 GB). The register now has a reset as well.
-
-An earlier netlist failed both starts with wrong and unknown output pixels
-from a mismatch between the netlist and the RTL in the fetch window. The
-window replicates the frame edges in `source_row` and `source_column`,
-which returned `coord_t'(y[0])` or `coord_t'(x[0])` for a coordinate before
-the first row or column. A bit-select is unsigned, so Icarus and Verilator
-zero-extend it and window row -1 reads frame row 1. Inside a function, the
-synthesis front end (`read_slang`) sign-extends it, so the netlist read row
--1 instead and, in the first window of the second frame, a store row that
-was never written. The functions now mask the parity (`y & 1`), which
-`read_slang` synthesizes as simulated, and the netlist above passes. The
-synthesis, timing and power figures above are from the RTL before this fix
-and before the changes below.
-
-The unknown start also stopped at gate-level pessimism. Two registers
-without a reset are loaded before use, but their synthesized load logic
-also reads the old value on paths that cancel, so an unknown old value
-survives a load that a 0 or a 1 would not. Each now has a reset.
+The unknown start also stopped at gate-level pessimism. Registers without a
+reset were loaded before use, but their synthesized load logic also reads
+the old value on paths that cancel, so an unknown old value survived a load
+that a 0 or a 1 would not. Each was found in turn by starting it at 0 with
+`GLS_ZERO`, and each now has a reset.
 
 | Register | Where the unknown value appeared |
 |---|---|
-| `u_tile_fetch.u_sched.row_addr_q` | bit 23 of the first merge read address (cycle 4,483 of an earlier netlist) |
-| `u_out_write.u_rect.address_q` | bits 26, 38 and 39 of the first AW address (cycle 5,578) |
+| `u_tile_fetch.u_sched.row_addr_q` | bit 23 of the first merge read address |
+| `u_out_write.u_rect.address_q` | bits 26, 38 and 39 of the first AW address |
+| `u_tile_fetch.u_sched.row_id_q` | the upper write address bits of the fetch window's row store, then the merge output |
 
 The motion estimator's reader also enabled the read of its kept-beats RAM
 from `load_q.reuse`, which is never loaded in a job without alignment, so
 the RAM was clocked with an unknown enable. The read is now enabled only
 while the reader is out of its idle state.
 
-Other registers without a reset stay unknown through most of the job (a
-dump of every unknown flop was taken at cycle 5,578), but none of them
-reaches an output in it. Among them are the pyramid writers' `burst_address_q`, which only aligned jobs
-load, and the denoiser's row store addresses. A job with alignment or the
-denoiser on has not been run at gate level.
-
 CI does not run `make gls`, because it needs the netlist of `make synth`,
-which runs outside CI.
+which runs outside CI, and one case takes 10 to 20 minutes.
