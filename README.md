@@ -432,7 +432,8 @@ given a reset since its run. `tcn_job_ctrl_glue` has no sequential cells, so
 its reset recovery and removal figures do not apply. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
 sized for 45%, and its second run at 4% passed. The small parts and the
-glue parts were run with `PNR_CORES=2` or 4, one run at a time.
+glue parts were run with `PNR_CORES=2` or 4, one run at a time except the
+second run of `tcn_ingress_glue`, which ran beside another small part.
 
 The glue parts first stopped in the clock tree step, where no tree had been
 built behind the clock gate and hold repair reached the flow's buffer limit.
