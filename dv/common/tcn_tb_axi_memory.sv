@@ -133,6 +133,9 @@ module tcn_tb_axi_memory
   error_event_t first_error;
   longint unsigned last_traffic_cycle;
 
+  // handshake log, off until a file is opened
+  int log_fd = 0;
+
   function automatic void configure(case_config settings);
     read_latency = settings.read_latency;
     write_latency = settings.write_latency;
@@ -413,6 +416,31 @@ module tcn_tb_axi_memory
     end
   endtask
 
+  function automatic void open_log(string path);
+    log_fd = $fopen(path, "w");
+    if (log_fd == 0) $display("tb: cannot write %s", path);
+  endfunction
+
+  function automatic void close_log();
+    if (log_fd != 0) $fclose(log_fd);
+    log_fd = 0;
+  endfunction
+
+  // sixteen bytes a line, lowest address first
+  task automatic dump_bytes(string path, longint unsigned base, longint unsigned bytes);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $display("tb: cannot write %s", path);
+      return;
+    end
+    for (longint unsigned offset = 0; offset < bytes; offset++) begin
+      $fwrite(fd, "%02h", peek(base + offset));
+      if (offset % 16 == 15 || offset + 1 == bytes) $fwrite(fd, "\n");
+    end
+    $fclose(fd);
+  endtask
+
   task automatic dump_image(string path, dump_rule_t rule);
     int fd;
     longint unsigned row_address;
@@ -584,6 +612,9 @@ module tcn_tb_axi_memory
           reads[read_presented].sent++;
           rd_bytes += longint'(BEAT_BYTES);
           if (reads[read_presented].sent == reads[read_presented].beats) begin
+            if (log_fd != 0) begin
+              $fwrite(log_fd, "RL %0d %0d %0d\n", cycle_i, m_axi_rid_o, m_axi_rresp_o);
+            end
             reads.delete(read_presented);
           end
         end
@@ -606,6 +637,10 @@ module tcn_tb_axi_memory
                             m_axi_arlen_i) + 1
                         )
                         });
+        if (log_fd != 0) begin
+          $fwrite(log_fd, "AR %0d %010h %0d %0d\n", cycle_i, m_axi_araddr_i, m_axi_arlen_i,
+                  m_axi_arid_i);
+        end
         read_bursts_seen++;
         rd_bursts++;
       end
@@ -622,6 +657,9 @@ module tcn_tb_axi_memory
           last_traffic_cycle = cycle_i;
           if (m_axi_bresp_o[1]) begin
             note_error(1'b1, m_axi_bresp_o, responses[response_presented].address);
+          end
+          if (log_fd != 0) begin
+            $fwrite(log_fd, "B %0d %0d %0d\n", cycle_i, m_axi_bid_o, m_axi_bresp_o);
           end
           write_busy[m_axi_bid_o] = 1'b0;
           responses.delete(response_presented);
@@ -645,6 +683,10 @@ module tcn_tb_axi_memory
                              m_axi_awlen_i) + 1
                          )
                          });
+        if (log_fd != 0) begin
+          $fwrite(log_fd, "AW %0d %010h %0d %0d\n", cycle_i, m_axi_awaddr_i, m_axi_awlen_i,
+                  m_axi_awid_i);
+        end
         write_busy[m_axi_awid_i] = 1'b1;
         write_bursts_seen++;
         wr_bursts++;

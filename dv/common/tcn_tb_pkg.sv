@@ -1,7 +1,5 @@
 package tcn_tb_pkg;
 
-  import "DPI-C" pure function int unsigned tcn_reg_const(input string name);
-
   localparam longint unsigned MaxReportedMismatches = 20;
 
   typedef struct {
@@ -88,6 +86,11 @@ package tcn_tb_pkg;
     range_t unchecked[$];
     dump_rule_t dumps[$];
     string problems[$];
+
+    // a block's testbench extends the class for lines of its own; 1 when the key was taken
+    virtual function bit parse_block_line(string key, string line, string location);
+      return 1'b0;
+    endfunction
 
     function automatic void load(string path);
       int fd;
@@ -214,6 +217,7 @@ package tcn_tb_pkg;
           end
 
           default: begin
+            if (parse_block_line(key, line, $sformatf("%s:%0d", path, line_number))) continue;
             fields = $sscanf(line, "%s %d", key, value);
             if (fields != 2) begin
               problems.push_back($sformatf("%s:%0d: bad line '%s'", path, line_number, line));

@@ -1,5 +1,5 @@
-dv/tb/tcn_tb_pkg.sv
-dv/checkers/tcn_axi_checker.sv
+dv/common/tcn_tb_pkg.sv
+dv/common/tcn_axi_checker.sv
 dv/checkers/tcn_axis_checker.sv
 dv/checkers/tcn_apb_checker.sv
 dv/checkers/tcn_cover.sv
@@ -16,8 +16,8 @@ dv/checkers/tcn_out_write_checker.sv
 dv/checkers/tcn_denoise_checker.sv
 dv/checkers/tcn_top_order_checker.sv
 dv/checkers/tcn_idle_gate_checker.sv
-dv/tb/tcn_tb_axi_memory.sv
+dv/common/tcn_tb_axi_memory.sv
 dv/tb/tcn_tb_pixel_source.sv
-dv/tb/tcn_tb_apb_host.sv
+dv/common/tcn_tb_apb_host.sv
 dv/tb/tb_top.sv
 dv/tb/tcn_regs_dpi.c

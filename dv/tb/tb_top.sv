@@ -2,6 +2,8 @@ module tb_top;
   import tcn_pkg::*;
   import tcn_tb_pkg::*;
 
+  import "DPI-C" pure function int unsigned tcn_reg_const(input string name);
+
   // delays are in the default unit of 1 ps, so the clock runs at the nominal 2.60 ns.
   localparam int unsigned HalfPeriod = 1300;
   localparam int unsigned ResetCycles = 8;
