@@ -51,7 +51,7 @@ package tcn_ltm_pkg;
   localparam int unsigned RANGE_WEIGHT_W = 14;
   localparam int unsigned WEIGHT_SUM_W = 18;
   localparam int unsigned WEIGHTED_SUM_W = 40;
-  localparam int unsigned UPSAMPLE_LATENCY = 16;
+  localparam int unsigned UPSAMPLE_LATENCY = 24;
   localparam int unsigned EXP_TABLE_W = 17;
   localparam int unsigned MANTISSA_W = 16;
 
