@@ -11,7 +11,13 @@ export TMPDIR := /tmp
 TOP := tcn_hdr_top
 SIM_F := rtl/tcn_hdr_sim.f
 SYN_F := rtl/tcn_hdr_syn.f
+LTM_TOP := tcn_ltm_top
+LTM_SIM_F := rtl/tcn_ltm_sim.f
+LTM_SYN_F := rtl/tcn_ltm_syn.f
 SYN_LIBS := syn/asap7_blackboxes.v
+
+# hdr, ltm or both
+BLOCK ?= hdr ltm
 
 VSIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -j $(JOBS)
@@ -30,13 +36,17 @@ UNIT_TESTS += $(1)
 endef
 
 include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/ltm/unit/*/unit.mk)
 
-.PHONY: all lint lint-sim lint-syn elab test build-top test-top mutants mutants-draw model-test
+.PHONY: all lint lint-hdr lint-ltm lint-sim lint-syn elab elab-hdr elab-ltm test build-top \
+  build-ltm-top test-top mutants mutants-draw model-test
 
 all: lint test elab
 
 # lint
-lint: lint-sim lint-syn
+lint: $(addprefix lint-,$(BLOCK))
+
+lint-hdr: lint-sim lint-syn
 
 lint-sim:
 	$(VERILATOR) --lint-only -Wall rtl/tcn_lint.vlt -f $(SIM_F) --top-module $(TOP)
@@ -46,15 +56,31 @@ lint-syn:
 	$(VERILATOR) --lint-only -Wall rtl/tcn_lint.vlt -f $(SYN_F) $(addprefix -v ,$(SYN_LIBS)) --top-module $(TOP)
 	$(SLANG) -q -f $(SYN_F) $(addprefix -v ,$(SYN_LIBS)) --top $(TOP)
 
+lint-ltm:
+	$(VERILATOR) --lint-only -Wall rtl/tcn_lint.vlt rtl/ltm/tcn_ltm_lint.vlt -f $(LTM_SIM_F) --top-module $(LTM_TOP)
+	$(SLANG) -q -f $(LTM_SIM_F) --top $(LTM_TOP)
+	$(VERILATOR) --lint-only -Wall rtl/tcn_lint.vlt rtl/ltm/tcn_ltm_lint.vlt -f $(LTM_SYN_F) $(addprefix -v ,$(SYN_LIBS)) --top-module $(LTM_TOP)
+	$(SLANG) -q -f $(LTM_SYN_F) $(addprefix -v ,$(SYN_LIBS)) --top $(LTM_TOP)
+
 # elaboration checks
-elab:
+elab: $(addprefix elab-,$(BLOCK))
+
+elab-hdr:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_F=$(SYN_F) ELAB_TOP=$(TOP) $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+elab-ltm:
+	@mkdir -p $(BUILD)/elab
+	ELAB_F=$(LTM_SYN_F) ELAB_TOP=$(LTM_TOP) $(YOSYS) -q -l $(BUILD)/elab/yosys_ltm.log -c syn/elab.tcl
 
 # tests
 build-top:
 	@mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_top -f $(SIM_F) -f dv/tb/tb.f --Mdir $(BUILD)/top -o Vtb_top > $(BUILD)/top/build.log 2>&1 || (tail -40 $(BUILD)/top/build.log; exit 1)
+
+build-ltm-top:
+	@mkdir -p $(BUILD)/ltm_top
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_ltm_top -f $(LTM_SIM_F) -f dv/ltm/tb/tb.f --Mdir $(BUILD)/ltm_top -o Vtb_ltm_top > $(BUILD)/ltm_top/build.log 2>&1 || (tail -40 $(BUILD)/ltm_top/build.log; exit 1)
 
 model-test:
 	$(PYTHON) dv/model/test_model.py

@@ -3,8 +3,10 @@ yosys -import
 # macro and cell ports only; their models are not parsed
 read_verilog -lib syn/asap7_blackboxes.v
 
-read_slang -f rtl/tcn_hdr_syn.f --top tcn_hdr_top
-yosys hierarchy -check -top tcn_hdr_top
+set file_list $::env(ELAB_F)
+set top $::env(ELAB_TOP)
+read_slang -f $file_list --top $top
+yosys hierarchy -check -top $top
 yosys proc
 
 # clock gating uses the platform cell, so the synthesis build holds no latch at all

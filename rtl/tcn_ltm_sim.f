@@ -1,0 +1,3 @@
+rtl/pkg/tcn_pkg.sv
+-f rtl/lib/lib_sim.f
+-f rtl/ltm/ltm.f
