@@ -7,10 +7,12 @@ never to the product.
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
 import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -55,13 +57,40 @@ UNIT_TESTS = {
     "out_write": "top/video_pair",
     "motion_est": "unit/motion_est",
     "denoise": "top/denoise_bayer_phases",
+    "ltm_ctrl": "unit/ltm_ctrl",
+    "ltm_rd": "unit/ltm_axi",
+    "ltm_wr": "unit/ltm_axi",
+    "ltm_luma": "unit/ltm_luma_pyramid",
+    "ltm_pyramid": "unit/ltm_luma_pyramid",
+    "ltm_recon": "unit/ltm_recon",
+    "ltm_apply": "unit/ltm_apply",
 }
+
+# The tone-mapping units share rtl/ltm, so each is a file pattern there.
+UNIT_SOURCES = {
+    "ltm_ctrl": ["rtl/ltm/tcn_ltm_ctrl*.sv"],
+    "ltm_rd": ["rtl/ltm/tcn_ltm_rd*.sv"],
+    "ltm_wr": ["rtl/ltm/tcn_ltm_wr*.sv"],
+    "ltm_luma": ["rtl/ltm/tcn_ltm_luma*.sv"],
+    "ltm_pyramid": ["rtl/ltm/tcn_ltm_pyramid*.sv"],
+    "ltm_recon": ["rtl/ltm/tcn_ltm_recon*.sv", "rtl/ltm/tcn_ltm_upsample*.sv",
+                  "rtl/ltm/tcn_ltm_divide*.sv"],
+    "ltm_apply": ["rtl/ltm/tcn_ltm_apply*.sv"],
+}
+
+# most rows each block may hold
+BLOCK_LIMIT = 30
+
+
+def block(unit):
+    return "ltm" if unit.startswith("ltm_") else "hdr"
 
 
 def candidate_lines(unit, source=None):
     lines = []
-    pattern = source if source else os.path.join("rtl", unit, "*.sv")
-    for path in sorted(glob.glob(os.path.join(ROOT, pattern))):
+    patterns = [source] if source else UNIT_SOURCES.get(unit, [os.path.join("rtl", unit, "*.sv")])
+    paths = sorted({p for pattern in patterns for p in glob.glob(os.path.join(ROOT, pattern))})
+    for path in paths:
         rel = os.path.relpath(path, ROOT)
         in_block_comment = False
         for number, text in enumerate(open(path), start=1):
@@ -82,10 +111,10 @@ def candidate_lines(unit, source=None):
     return lines
 
 
-def shuf(items, seed):
+def shuf(items, seed, work):
     """Order items with coreutils shuf, seeded so that a draw can be repeated."""
-    source = os.path.join(WORK, f"seed-{seed}")
-    os.makedirs(WORK, exist_ok=True)
+    source = os.path.join(work, f"seed-{seed}")
+    os.makedirs(work, exist_ok=True)
     with open(source, "wb") as out:
         out.write((str(seed) * 4096).encode())
     text = "\n".join(str(i) for i in range(len(items))) + "\n"
@@ -118,47 +147,69 @@ def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of the tree, "
                      "never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+
+
+def unit_of(path):
+    rel = os.path.relpath(path, ROOT) if os.path.isabs(path) else path
+    for unit, patterns in UNIT_SOURCES.items():
+        if any(fnmatch.fnmatch(rel, pattern) for pattern in patterns):
+            return unit
+    return rel.split("/")[1]
 
 
 def draw(args):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
-    # a unit, or one file of a unit given by its path
-    for target in args.units:
-        source = target if target.endswith(".sv") else None
-        unit = source.split("/")[1] if source else target
-        pool = [c for c in candidate_lines(unit, source) if (c[0], c[1]) not in taken]
-        control = shuf([c for c in pool if c[3] == "control"], args.seed + next_id)
-        data = shuf([c for c in pool if c[3] == "data"], args.seed + next_id + 1)
-        picked = []
-        while len(picked) < args.count and (control or data):
-            source = control if (len(picked) % 2 == 0 and control) or not data else data
-            picked.append(source.pop(0))
-        for rel, number, text, kind in picked:
+    # A unit, or one file of a unit given by its path, is drawn on its own.
+    # With --across the lines of every named unit form one pool.
+    groups = [args.units] if args.across else [[target] for target in args.units]
+    for group in groups:
+        pool = []
+        for target in group:
+            source = target if target.endswith(".sv") else None
+            pool += [c for c in candidate_lines(unit_of(source) if source else target, source)
+                     if (c[0], c[1]) not in taken]
+        control = shuf([c for c in pool if c[3] == "control"], args.seed + next_id, args.work)
+        data = shuf([c for c in pool if c[3] == "data"], args.seed + next_id + 1, args.work)
+        added = 0
+        while added < args.count and (control or data):
+            source = control if (added % 2 == 0 and control) or not data else data
+            rel, number, text, kind = source.pop(0)
             new = mutate(text, args.seed + next_id)
             if new is None or new == text:
                 continue
+            unit = unit_of(rel)
             rows.append({"id": str(next_id), "unit": unit, "file": rel, "line": str(number),
                          "kind": kind, "old": text.strip(), "new": new.strip(),
                          "test": UNIT_TESTS[unit], "waiver": ""})
             next_id += 1
-    if len(rows) > 30:
-        sys.exit("the table would exceed 30 mutants")
+            added += 1
+    for name in ("hdr", "ltm"):
+        if sum(1 for r in rows if block(r["unit"]) == name) > BLOCK_LIMIT:
+            sys.exit(f"the table would exceed {BLOCK_LIMIT} mutants in the {name} block")
     write_table(rows)
     print(f"{len(rows)} mutants in {os.path.relpath(TABLE, ROOT)}")
 
 
-def test_commands(test, tree):
+def test_commands(test, tree, build="build"):
+    """Build and test commands of a test, run in tree with its build folder."""
     kind, name = test.split("/", 1)
-    make = f"make --no-print-directory -C {tree} JOBS=2"
+    make = f"make --no-print-directory -C {tree} JOBS=2 BUILD={build}"
     if kind == "unit":
         return f"{make} build-{name}", f"{make} test-{name}"
-    return (f"{make} build-top",
-            f"cd {tree} && python3 scripts/run_tests.py --only top --jobs 1 --no-build {name}")
+    target, block = ("build-ltm-top", "ltm") if kind == "top_ltm" else ("build-top", "hdr")
+    return (f"{make} {target}",
+            f"cd {tree} && python3 scripts/run_tests.py --build {build} --block {block} --only top "
+            f"--jobs 1 --no-build {test}")
+
+
+def testbench(test):
+    kind, name = test.split("/", 1)
+    return name if kind == "unit" else kind
 
 
 def copy_tree(destination):
@@ -173,8 +224,22 @@ def copy_tree(destination):
             shutil.copy(source, destination)
 
 
-def run_one(row):
-    tree = os.path.join(WORK, f"m{row['id']}")
+# A time-out returns code None. The command runs in its own process group so
+# that a time-out also stops the simulator and compiler under the shell.
+def shell(command, timeout):
+    process = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
+
+
+def run_one(row, work):
+    tree = os.path.join(work, f"m{row['id']}")
     copy_tree(tree)
     path = os.path.join(tree, row["file"])
     lines = open(path).read().split("\n") if os.path.exists(path) else []
@@ -187,12 +252,15 @@ def run_one(row):
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     build, test = test_commands(row["test"], tree)
-    result = subprocess.run(build, shell=True, capture_output=True, text=True, timeout=1800)
-    if result.returncode != 0:
-        return row, "build error", (result.stdout + result.stderr)[-2000:]
-    result = subprocess.run(test, shell=True, capture_output=True, text=True, timeout=1800)
-    log = result.stdout + result.stderr
-    if result.returncode != 0:
+    code, log = shell(build, 1800)
+    if code is None:
+        return row, "build time-out", log[-2000:]
+    if code != 0:
+        return row, "build error", log[-2000:]
+    code, log = shell(test, 1800)
+    if code is None:
+        return row, "time-out", log[-2000:]
+    if code != 0:
         return row, "killed", ""
     if row["waiver"].startswith("eqy "):
         if prove_equivalent(row, tree):
@@ -224,7 +292,11 @@ def rtl_files(tree, unit):
     """The package, the common library and the unit's own sources, without RAM models."""
     files = [os.path.join(tree, "rtl/pkg/tcn_pkg.sv"), os.path.join(tree, "rtl/lib/tcn_fifo.sv"),
              os.path.join(tree, "rtl/lib/tcn_recip_table.sv")]
-    for line in open(os.path.join(tree, "rtl", unit, f"{unit}.f")):
+    if block(unit) == "ltm":
+        files.append(os.path.join(tree, "rtl/lib/tcn_fifo_ram.sv"))
+    listing = os.path.join("rtl", "ltm", "ltm.f") if block(unit) == "ltm" else \
+        os.path.join("rtl", unit, f"{unit}.f")
+    for line in open(os.path.join(tree, listing)):
         line = line.strip()
         if line and not line.startswith("-") and "/pkg/tcn_pkg.sv" not in line:
             files.append(os.path.join(tree, line))
@@ -256,37 +328,54 @@ def prove_equivalent(row, tree):
     return "PASS" in result.stdout and result.returncode == 0
 
 
-def baseline_passes(test):
-    kind, name = test.split("/", 1)
-    if kind == "unit":
-        command = f"make --no-print-directory test-{name}"
-    else:
-        command = f"python3 scripts/run_tests.py --only top --jobs 1 {name}"
-    return subprocess.run(command, shell=True, cwd=ROOT, capture_output=True).returncode == 0
+# A test whose own run fails on the product makes its mutants count as not
+# killed. The product's testbenches are built first, which also fills the
+# compiler cache for the mutant builds.
+def baselines(tests, work, jobs):
+    base = os.path.join(work, "base")
+    benches = {}
+    for test in sorted(tests):
+        benches.setdefault(testbench(test), []).append(test)
+
+    def check(bench):
+        build, _ = test_commands(benches[bench][0], ROOT, base)
+        code, log = shell(build, 1800)
+        if code != 0:
+            return {test: False for test in benches[bench]}
+        return {test: shell(test_commands(test, ROOT, base)[1], 1800)[0] == 0
+                for test in benches[bench]}
+
+    ready = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for result in pool.map(check, sorted(benches)):
+            ready.update(result)
+    return ready
 
 
 def run(args):
     rows = read_table()
+    if args.ids:
+        first, _, last = args.ids.partition("-")
+        rows = [r for r in rows if int(first) <= int(r["id"]) <= int(last or first)]
     if not rows:
         print("no mutants drawn")
         return 1
-    ready = {}
-    for test in sorted({r["test"] for r in rows}):
-        ready[test] = baseline_passes(test)
-        if not ready[test]:
-            print(f"not run: {test} does not pass on the product, so its mutants count as failed")
+    ready = baselines({r["test"] for r in rows}, args.work, args.jobs)
+    for test in sorted(test for test, passed in ready.items() if not passed):
+        print(f"not run: {test} does not pass on the product, so its mutants count as failed")
     active = [r for r in rows if ready[r["test"]]]
     failures = len(rows) - len(active)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, log in pool.map(run_one, active):
+        for row, outcome, log in pool.map(lambda row: run_one(row, args.work), active):
             waived = (outcome == "survived" and row["waiver"]
                       and not row["waiver"].startswith("eqy "))
             state = "waived" if waived else outcome
-            print(f"mutant {row['id']:>2} {row['unit']:10} {row['file']}:{row['line']} {state}")
-            if outcome in ("survived", "build error", "line gone") and not waived:
+            print(f"mutant {row['id']:>2} {row['unit']:11} {row['file']}:{row['line']} {state}",
+                  flush=True)
+            if outcome not in ("killed", "proved equivalent") and not waived:
                 failures += 1
-                if log:
-                    print("    " + log.strip().splitlines()[-1])
+                if log.strip():
+                    print("    " + log.strip().splitlines()[-1], flush=True)
     print(f"{len(rows) - failures} killed, proved or waived, {failures} not killed or not run")
     return 1 if failures else 0
 
@@ -298,9 +387,15 @@ def main():
     draw_parser.add_argument("units", nargs="+")
     draw_parser.add_argument("--count", type=int, default=4)
     draw_parser.add_argument("--seed", type=int, default=7)
+    draw_parser.add_argument("--across", action="store_true",
+                             help="draw --count rows from one pool of the named units' lines")
+    draw_parser.add_argument("--work", default=WORK)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--work", default=WORK, help="folder of the mutant trees")
+    run_parser.add_argument("--ids", help="one id or a range of ids, such as 31-60")
     args = parser.parse_args()
+    args.work = os.path.abspath(args.work)
     if args.command == "draw":
         draw(args)
         return 0
