@@ -27,7 +27,7 @@ module tcn_ltm_divide
   localparam int unsigned RecipIndexW = 8;
   localparam int unsigned ProbeW = DenW + RecipW;
   localparam int unsigned ProbeOne = DenW + RecipW - 1;
-  localparam int unsigned ErrorDrop = 9;
+  localparam int unsigned ErrorDrop = DenW - 10;
   localparam int unsigned ErrorW = 18;
   localparam int unsigned AdjustW = RecipW + 1 + ErrorW;
   localparam int unsigned AdjustDrop = 17;
@@ -35,15 +35,19 @@ module tcn_ltm_divide
   localparam int unsigned HalfW = InvW / 2;
   localparam int unsigned HeadW = 24;
   localparam int unsigned HeadProductW = HeadW + HalfW;
-  localparam int unsigned QuotW = 32;
+  localparam int unsigned QuotW = NormW - DenW + 1;
   localparam int unsigned QuotHalfW = QuotW / 2;
-  localparam int unsigned QuotDrop = 16;
-  localparam int unsigned RemW = 34;
-  localparam int unsigned RemDrop = 12;
-  localparam int unsigned RemHeadW = RemW - RemDrop;
+  localparam int unsigned QuotDrop = InvW + HeadW - 1 + DenW - NormW;
+
+  // the first estimate falls short by less than 67,100, so its remainder stays below 2^38 and
+  // the step taken from it below 2^17. both bounds follow from the worst reciprocal error over
+  // every normalized divisor, 3.85e-6.
+  localparam int unsigned RemW = 38;
+  localparam int unsigned RemHeadW = 22;
+  localparam int unsigned RemDrop = RemW - RemHeadW;
   localparam int unsigned RemProductW = RemHeadW + HalfW;
-  localparam int unsigned StepDrop = 30;
-  localparam int unsigned StepW = 15;
+  localparam int unsigned StepDrop = InvW - 1 + DenW - RemDrop;
+  localparam int unsigned StepW = 17;
   localparam int unsigned ResidueW = DenW + 1;
 
   logic [Stages:1] valid_q;
@@ -168,7 +172,7 @@ module tcn_ltm_divide
     end
   end
 
-  // the refined reciprocal never exceeds 2^42 / divisor, so every estimate below is low
+  // the refined reciprocal never exceeds 2^44 / divisor, so every estimate below is low
   logic negative_s6;
   logic [NormW-1:0] magnitude_s6;
   logic [DenW-1:0] divisor_s6;
@@ -219,7 +223,7 @@ module tcn_ltm_divide
     end
   end
 
-  // remainder of the estimate, known to lie in 0 to 2^33
+  // remainder of the estimate
   logic negative_s9;
   logic [RemW-1:0] magnitude_s9;
   logic [DenW-1:0] divisor_s9;

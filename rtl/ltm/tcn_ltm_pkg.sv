@@ -48,9 +48,9 @@ package tcn_ltm_pkg;
   localparam int unsigned TAPS = 9;
   localparam int unsigned TAP_REACH = 2;
   localparam int unsigned COARSE_ROWS = 2 * TAP_REACH + 1;
-  localparam int unsigned RANGE_WEIGHT_W = 14;
-  localparam int unsigned WEIGHT_SUM_W = 18;
-  localparam int unsigned WEIGHTED_SUM_W = 40;
+  localparam int unsigned RANGE_WEIGHT_W = 16;
+  localparam int unsigned WEIGHT_SUM_W = 20;
+  localparam int unsigned WEIGHTED_SUM_W = 42;
   localparam int unsigned UPSAMPLE_LATENCY = 24;
   localparam int unsigned EXP_TABLE_W = 17;
   localparam int unsigned MANTISSA_W = 16;
@@ -162,7 +162,7 @@ package tcn_ltm_pkg;
   } tcn_ltm_layout_t;
 
   typedef struct packed {
-    tcn_ltm_desc_t desc;
+    tcn_ltm_desc_t   desc;
     tcn_ltm_layout_t layout;
   } tcn_ltm_job_t;
 
@@ -207,7 +207,7 @@ package tcn_ltm_pkg;
 
   // len is beats minus one; a burst never crosses a 4 KB page
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_ADDR_W-1:0]  addr;
     logic [BURST_LEN_W-1:0] len;
   } tcn_ltm_wburst_t;
 

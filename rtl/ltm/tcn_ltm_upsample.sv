@@ -19,7 +19,7 @@ module tcn_ltm_upsample
   localparam int unsigned IndexW = $clog2(RANGE_POINTS);
   localparam int unsigned SlopeW = RANGE_W + 1;
   localparam int unsigned SlopeProductW = SlopeW + StepBits;
-  localparam int unsigned WeightFrac = 6;
+  localparam int unsigned WeightFrac = 8;
   localparam int unsigned SlopeDrop = StepBits - WeightFrac;
   localparam int unsigned ProductW = RANGE_WEIGHT_W + E_W;
   localparam int unsigned Level1 = (TAPS + 1) / 2;

@@ -17,8 +17,8 @@ module tcn_ltm_upsample_checker
 );
 
   localparam int unsigned MinTaps = 4;
-  localparam int unsigned MinWeightSum = 4 * 64;
-  localparam int unsigned MaxWeightSum = TAPS * 255 * 64;
+  localparam int unsigned MinWeightSum = MinTaps * 256;
+  localparam int unsigned MaxWeightSum = TAPS * 255 * 256;
 
   // expected valid and value bounds, delayed by the latency
   logic [UPSAMPLE_LATENCY:1] expect_valid_q;

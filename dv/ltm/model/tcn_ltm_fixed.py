@@ -10,7 +10,7 @@ GAIN_LIMIT = 1 << 15
 HIST_BINS = 64
 COUNT_MAX = (1 << 32) - 1
 RANGE_STEP = 512
-RANGE_FRAC = 6
+RANGE_FRAC = 8
 
 BAYER_COLORS = {
     0: ("r", "gr", "gb", "b"),

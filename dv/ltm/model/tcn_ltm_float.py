@@ -106,7 +106,7 @@ def reconstruct(planes, bank, kernel=fixed.KERNEL):
         detail = fine - plain_upsample(planes[k + 1], *fine.shape)
         e_up = guided_upsample(e, fine, planes[k + 1], bank.range_table, kernel)
         e = e_up + detail_curve(detail, bank.detail[k - 1]) - detail
-    return e
+    return np.clip(e, -fixed.GAIN_LIMIT / 2048.0, (fixed.GAIN_LIMIT - 1) / 2048.0)
 
 
 def apply_gain(raw, job, g0, e1, g1, bank, kernel=fixed.KERNEL):

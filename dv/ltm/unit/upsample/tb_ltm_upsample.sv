@@ -15,7 +15,7 @@ module tb_ltm_upsample;
   localparam longint SumMax = (64'sd1 <<< (WEIGHTED_SUM_W - 1)) - 1;
   localparam longint SumMin = -(64'sd1 <<< (WEIGHTED_SUM_W - 1));
   localparam longint WeightMin = 256;
-  localparam longint WeightMax = TAPS * 255 * 64;
+  localparam longint WeightMax = (64'sd1 <<< WEIGHT_SUM_W) - 1;
 
   typedef struct packed {
     logic [RANGE_POINTS-1:0][RANGE_W-1:0] range;
@@ -129,7 +129,7 @@ module tb_ltm_upsample;
     case ($urandom % 6)
       0: weight = WeightMin + longint'($urandom % 4);
       1: weight = WeightMax - longint'($urandom % 4);
-      2: weight = (64'sd1 <<< ($urandom % 10 + 8)) + longint'($urandom % 3) - 1;
+      2: weight = (64'sd1 <<< ($urandom % (WEIGHT_SUM_W - 8) + 8)) + longint'($urandom % 3) - 1;
       default: weight = WeightMin + longint'($urandom % (WeightMax - WeightMin + 1));
     endcase
     return (weight < WeightMin) ? WeightMin : weight;
@@ -141,7 +141,7 @@ module tb_ltm_upsample;
     case ($urandom % 5)
       0: sum = longint'({$urandom, $urandom}) >>> (64 - WEIGHTED_SUM_W);
       1: begin
-        quotient = longint'($signed($urandom)) >>> 10;
+        quotient = (longint'({$urandom, $urandom}) >>> 16) % (SumMax / weight);
         sum = quotient * weight + (weight >>> 1) - 1 + longint'($urandom % 3);
       end
       2: begin
