@@ -376,7 +376,9 @@ module tcn_ltm_rd
 
     assign out_credit[s] = (32'(out_count[s]) + 32'(read_q && (read_stream_q == RD_STREAM_W'(s))))
                            < OutDepth;
-    assign out_push[s] = read_q && (read_stream_q == RD_STREAM_W'(s)) && !halt_i;
+    // the controller drops halt in the cycle of its flush, when a word drained without credit
+    // during the halt may still be on its way to the queue
+    assign out_push[s] = read_q && (read_stream_q == RD_STREAM_W'(s)) && !halt_i && !flush_i;
 
     tcn_fifo #(
         .T    (tcn_ltm_rd_beat_t),
