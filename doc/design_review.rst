@@ -332,3 +332,169 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        then comes one cycle later, so that the registered error is counted
        against the job that is still ingesting.
      - ``random_long_last_line``
+
+Tone-mapping engine
+-------------------
+
+The plan of the tone-mapping engine was reviewed before design work by a
+reviewer who worked an edge, a moving edge, the cycle budgets and a halt
+through it with a small float model, which gave cases 1 to 5. Case 6 was found
+when the edge-aware upsampling was settled on the float model. The
+specification as built was then reviewed by a reviewer who had no part in it,
+which gave cases 7 to 18. Cases of the simultaneous-request kind (13) are
+stated in the specification from a reading of the controller, and no test
+drives them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A vertical edge, G0 at 18 stops left and 6 right, base slope 0.5,
+       N = 5. With plain bilinear upsampling of the gain the output
+       overshoots by about 3 stops on either side, and a detail curve only
+       brings the peak to 0.95 of that.
+     - high
+     - The gain is carried down the pyramid as
+       E(k) = U_G(E(k+1)) + M(k)(D(k)) - D(k), with U_G an edge-aware
+       upsampling normalized through the reciprocal table, down to the
+       quads, guided there by G0. Identity curves give a zero gain.
+     - ``tone_halo_n2`` to ``tone_halo_n5`` (halo at most 0.5 stop),
+       ``identity_exact``
+   * - 2
+     - A fused video job applies the gain of the previous frame, whose edge
+       was 2 quads to the left. The quads between the two edge positions
+       get the other side's gain, 2.65 stops too high.
+     - high
+     - Each job chooses the fused or the three-pass sequence, and the last
+       upsampling step of a fused job is guided by the current frame's G0.
+       The specification states the error against motion.
+     - ``fused_motion_2`` (at most 1 stop), ``fused_motion_4``,
+       ``fused_motion_8`` (measured), ``three_pass_between_fused``
+   * - 3
+     - 1024 x 576, N = 5: full passes at exactly 1.8 pixels per cycle and
+       the reconstruction take 0.639 cycles per pixel for a video job
+       against a target of 0.62, before any fence.
+     - medium
+     - The whole-job targets are 0.66 cycles per pixel for a fused job and
+       1.22 for a three-pass job, and the microarchitecture document budgets
+       the losses.
+     - ``rate_fused``, ``rate_three_pass``
+   * - 4
+     - Input and output gain planes in one buffer, and an SLVERR in the
+       reconstruction pass after half the gain rows are written. The next
+       job applies a plane that is half new and half old.
+     - low
+     - The specification states that a halted job leaves its planes partly
+       written, and that software then starts with a job without
+       ``GAIN_IN`` or alternates two buffers.
+     - ``halt_recon_no_plane``
+   * - 5
+     - E planes of 16 bits with 11 fraction bits reach about 13 LSB of
+       error through five levels, against a target of 1/256 stop.
+     - medium
+     - The target is the final log gain within 1/128 stop on every quad,
+       and the E planes carry 16 fraction bits in 32-bit words.
+     - ``accuracy_n5``
+   * - 6
+     - A fused job whose edge moved 2 quads, with the plan's upsampling
+       taps at coarse offsets -1, 0 and +1: a quad next to the moved edge
+       finds no level-1 sample of its own side and the halo is 4.93 stops.
+     - high
+     - The taps reach two coarse samples out (offsets -2, 0, +2 for an even
+       index, -1 and +2 for an odd one), so the gain-plane ring and the
+       reconstruction rings hold five coarse rows instead of three.
+     - ``fused_motion_2``
+   * - 7
+     - A 5.5-stop edge with a one-quad column between, N = 3. With the range
+       weight rounded to 6 fraction bits the final log gain is 0.0087 stop
+       from the float model, above 1/128 stop.
+     - medium
+     - The range weight keeps 8 fraction bits (16 bits), the weight sum is
+       20 bits and the weighted sum 42 bits.
+     - ``accuracy_range_edge`` (0.0014 stop), ``unit/ltm_upsample``
+   * - 8
+     - A curve that drives E(1) past 16 stops: the gain plane saturates it
+       and a float model that does not would report an error.
+     - low
+     - The float model saturates E(1) to the plane's range, as the
+       specification states.
+     - ``accuracy_n5``
+   * - 9
+     - An SLVERR, or a job completing, during the wait states of a push.
+       Checked at the start, the push would land in a queue that the halt
+       has emptied.
+     - medium
+     - Every check and the queue write take effect in the last wait state,
+       so a halt during the wait refuses the push.
+     - ``push_during_halt`` (pushes during the drain); the halt within the
+       wait states is not driven by a test
+   * - 10
+     - An abort with sixteen reads outstanding, one of which returns SLVERR
+       during the drain. The cause to raise was not stated.
+     - medium
+     - The error is counted and captured but raises no cause of its own,
+       and a write of 1 to ``AXI_ERROR`` clears the capture.
+     - ``abort_sixteen_reads`` (drain bound); an error during the drain is
+       not driven by a test
+   * - 11
+     - The block's targets and its cycle and SRAM budgets were in no
+       document, and the plan's SRAM figures predate the five-row rings.
+     - medium
+     - The microarchitecture document states the targets with their frame,
+       the cycle margins and the SRAM at 8192-pixel width.
+     - document
+   * - 12
+     - A flush "returns every unit to its reset state", which would clear
+       the controller's staging, banks and counters.
+     - low
+     - The specification lists what a halt clears and what it keeps.
+     - ``error_read_each_pass``, ``error_write_each_pass``
+   * - 13
+     - ABORT in the completion cycle, an error on a job's last B, PUSH and
+       ABORT in one write, a curve write in the completion cycle: no stated
+       outcome.
+     - low
+     - The table of meeting requests gives each outcome.
+     - not driven by a test
+   * - 14
+     - Stray responses: counted per beat or per burst, and whether a stray
+       SLVERR is an AXI error, was not stated.
+     - low
+     - A stray counts once per R beat and once per B and is only a
+       protocol error.
+     - ``stray_responses``
+   * - 15
+     - Formulas such as ``A + B >> n`` read differently in C and in the
+       intended meaning.
+     - low
+     - Every shift in the arithmetic is bracketed.
+     - document
+   * - 16
+     - Stated ranges that cannot be reached (Y up to 2^31 - 1, the largest
+       G0 47104).
+     - low
+     - Y is at most 2^30 - 1024 and G0 at most 45056.
+     - document
+   * - 17
+     - A diagonal edge that moved 2 quads meets the top border: the
+       clamped taps leave only blurred level-1 samples on the quad's own
+       side and the fused output is 1.37 stops off.
+     - low
+     - The specification limits the claim to the interior and states the
+       border case. No design change.
+     - listed in the known issues; no test
+   * - 18
+     - A reset during the level-1 reconstruction leaves a shared gain buffer
+       mixed, as a halt does, and with per-frame curves at most two jobs can
+       be queued because both banks are locked.
+     - low
+     - The specification extends the gain-buffer advice to resets and
+       states the queue limit.
+     - ``reset_mid_pass`` runs a job bit-exact after a reset in mid-pass;
+       the advice and the limit are statements of the document

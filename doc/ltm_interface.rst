@@ -172,7 +172,7 @@ Control and status
    * - 0x00C
      - ``STATUS``
      - RO
-     - 2:0 ``QUEUE_COUNT`` (0 to 4, the running job included); 4 ``BUSY``; 6:5 ``PASS`` of the running job; 10:8 ``LEVEL`` of a reconstruction pass; 12 ``HALTED``; 13 ``DRAINING``
+     - 2:0 ``QUEUE_COUNT`` (0 to 4, the running job included); 4 ``BUSY``; 6:5 ``PASS`` of the running job; 10:8 ``LEVEL`` of a reconstruction pass, the level k whose E(k) (or, at 1, the gain plane) is being written; 12 ``HALTED``; 13 ``DRAINING``
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -331,7 +331,11 @@ Push and validation
 ~~~~~~~~~~~~~~~~~~~
 
 A write of ``CTRL.PUSH`` validates the staged descriptor. An accepted
-descriptor is copied into the queue, and ``PUSH_RESULT`` reads 0. A refused
+descriptor is copied into the queue, and ``PUSH_RESULT`` reads 0. Every check
+and the queue write take effect in the last wait state, the cycle before
+``pready``, so a halt that starts during the wait states refuses the push
+with code 1, and a job that completes before that cycle frees its entry for
+the push. A refused
 one queues nothing, answers with PSLVERR, writes its code to ``PUSH_RESULT``
 and raises ``PUSH_REFUSED``. When several checks fail, the lowest code is
 reported.
@@ -381,7 +385,10 @@ Two curve banks hold the base curve, the four detail curves and the range
 table. ``CURVE_BANK`` names the bank a job uses. Each entry is a register of
 its own, read-write, with a reset value of zero. A write to a bank named by a
 queued or running job is refused with PSLVERR and leaves the bank unchanged.
-Reads are always answered.
+Reads are always answered. Because a bank stays locked from the push of the
+first job that names it to the completion of the last, software that loads
+new curves for every frame can keep at most two jobs in the queue, one per
+bank.
 
 .. list-table::
    :header-rows: 1
@@ -426,9 +433,9 @@ Because every read of the input gain plane comes before the reconstruction
 pass, ``GAIN_IN_BASE`` and ``GAIN_OUT_BASE`` can name one buffer. A fused job
 applies the gain computed from an earlier frame, which is how video tone
 mapping is normally run. Its last upsampling step is guided by the current
-frame's luma, so the gain follows an edge that moved by less than a level-1
-sample spacing (two quads). The error at larger motion is given under
-`Tone targets`_.
+frame's luma, so away from the frame borders the gain follows an edge that
+moved by up to a level-1 sample spacing (two quads). The error at larger
+motion is given under `Tone targets`_.
 
 A still of 8192 x 6144 runs for about 60 M cycles, and a job queued behind it
 waits that long.
@@ -492,7 +499,8 @@ same chunk of row ``2y + 1``. The last chunk of a row can be shorter.
 
 The output is written in the same chunk order: for each quad row, chunk by
 chunk from left to right, the chunk of row ``2y`` and then that of row
-``2y + 1``. So the output is not written in raster order. Every output byte of
+``2y + 1``. An output chunk holds the pixels of one raw chunk, 128 bytes with
+32-bit input containers and 256 bytes with 16-bit ones. So the output is not written in raster order. Every output byte of
 the frame is written exactly once per job. A burst never crosses 4 KB, so a
 chunk can take two bursts.
 
@@ -523,7 +531,7 @@ Formats
      - Range
    * - Quad luma Y
      - unsigned, 8 fraction bits
-     - 0 to 2^31 - 1
+     - 0 to 2^30 - 1024
    * - G0 to G(N)
      - unsigned Q5.11, 16 bits
      - 0 to 32 stops
@@ -537,8 +545,14 @@ Formats
      - signed Q4.11, 16 bits
      - -16 to 16 - 2^-11 stops
    * - Range weight r
-     - unsigned, 14 bits
-     - 64 to 16320
+     - unsigned, 8 fraction bits, 16 bits
+     - 256 to 65280
+   * - Weight sum W of the upsample
+     - unsigned, 8 fraction bits, 20 bits
+     - 1024 to 587520
+   * - Weighted sum S of the upsample
+     - signed, 42 bits for E planes, 36 bits for the gain plane's E(1)
+     - W times the range of the upsampled plane
    * - Exp2 mantissa M
      - unsigned Q1.15, 16 bits
      - 32768 to 65535
@@ -583,16 +597,16 @@ The luma is Y = sum over c of w(c) * max(p_c - P_in, 0), where w(c) is the unsig
 
 G0 is log2(max(Y, 256) / 256) in Q5.11, computed from v = max(Y, 256) as follows:
 
-1. L is the position of the leading one of v (8 to 30).
+1. L is the position of the leading one of v (8 to 29).
 2. m is the 14 bits below the leading one, zero padded on the right when L is below 14:
    m = (v << (14 - L)) mod 2^14 for L <= 14, and (v >> (L - 14)) mod 2^14 otherwise.
 3. i = m >> 8 (6 bits) and r = m mod 256.
-4. fraction = T[i] + ((T[i+1] - T[i]) * r + 128) >> 8, with the 65-entry table
+4. fraction = T[i] + (((T[i+1] - T[i]) * r + 128) >> 8), with the 65-entry table
    T[i] = floor(2048 * log2(1 + i/64) + 1/2), T[0] = 0 and T[64] = 2048.
 5. G0 = (L - 8) * 2048 + fraction. A fraction of 2048 carries into the integer part.
 
 The table is generated into tcn_ltm_log2_table (7-bit index, 12-bit value). The largest G0 is
-47104 (23 stops).
+45056 (22 stops).
 
 Gaussian levels
 ~~~~~~~~~~~~~~~
@@ -619,7 +633,7 @@ Base curve
 The base curve has 33 unsigned 16-bit points P[i] at G = i stops. For G = 2048 i + f, with
 i = G >> 11 and f = G mod 2048,
 
-   B(G) = P[i] + ((P[i+1] - P[i]) * f + 1024) >> 11
+   B(G) = P[i] + (((P[i+1] - P[i]) * f + 1024) >> 11)
 
 The shift is a floor, so a falling segment is allowed. The identity curve P[i] = 2048 i gives
 B(G) = G.
@@ -630,7 +644,7 @@ Detail curves
 The detail curve of level k (k = 1 to 4) has 16 unsigned 16-bit points Q[1] to Q[16] at
 abs(D) = j/4 stop, with Q[0] = 0. With a = abs(D(k)), j = min(a >> 11, 15) and f = a - 2048 j,
 
-   M(a) = 4 * Q[j] + (4 * (Q[j+1] - Q[j]) * f + 1024) >> 11
+   M(a) = 4 * Q[j] + ((4 * (Q[j+1] - Q[j]) * f + 1024) >> 11)
 
 and M(k)(D) = M(a) for D >= 0 and -M(a) otherwise. For a at or above 4 stops (j held at 15),
 the last segment extends past Q[16]. The identity curve Q[j] = 512 j gives M(k)(D) = D.
@@ -664,15 +678,14 @@ Range weight
    holds 16 unsigned 8-bit entries R[0] to R[15] at steps of 1/4 stop, and every entry is used
    as R'[i] = max(R[i], 1). Then
 
-      r = 64 * R'[15] for i >= 15, and
-      r = 64 * R'[i] + ((R'[i+1] - R'[i]) * f + 4) >> 3 otherwise.
+      r = 256 * R'[15] for i >= 15, and
+      r = 256 * R'[i] + (((R'[i+1] - R'[i]) * f + 1) >> 1) otherwise.
 
-   The weight of the tap is w = r (14 bits, at least 64).
+   The weight of the tap is w = r.
 
 Normalization
-   With the weight sum W = sum of w over the taps (18 bits, 256 to 146880) and the weighted sum
-   S = sum of w * E_c (signed 40 bits for E planes, 34 bits for the gain plane's E(1)), the
-   result is
+   With the weight sum W = sum of w over the taps and the weighted sum S = sum of w * E_c, in
+   the formats given above, the result is
 
       E_f = floor((2S + W) / (2W))
 
@@ -707,16 +720,16 @@ The gain is formed from n = E(0) >> 11 (-16 to 15) and f = E(0) mod 2048. With i
 s = f mod 32 and the 65-entry table X[i] = floor(32768 * 2^(i/64) + 1/2) (X[0] = 32768,
 X[64] = 65536), the mantissa is
 
-   M = X[i] + ((X[i+1] - X[i]) * s + 16) >> 5
+   M = X[i] + (((X[i+1] - X[i]) * s + 16) >> 5)
 
 The table is generated into tcn_ltm_exp2_table (7-bit index, 17-bit value). Every pixel p of the
 quad is then scaled with t = 15 + S - n (0 to 62):
 
-   o = clamp(((p - P_in) * M + h) >> t + P_out, 0, 2^OW - 1)
+   o = clamp((((p - P_in) * M + h) >> t) + P_out, 0, 2^OW - 1)
 
 with h = 2^(t-1) for t >= 1 and h = 0 for t = 0. The difference p - P_in is signed (21 bits) and
 the product is signed 37 bits. With identity curves every E(k) is 0, M = 32768 and the output is
-the clamp of ((p - P_in) + 2^(S-1)) >> S + P_out (of p - P_in + P_out when S = 0), which is the
+the clamp of (((p - P_in) + 2^(S-1)) >> S) + P_out (of p - P_in + P_out when S = 0), which is the
 scaled input rounded half up.
 
 Histogram
@@ -768,7 +781,7 @@ Output level
 
 Far levels
    The bright far window is the columns 8 <= x < e - 128, and the dark far window is the
-   columns e + 128 <= x < 504. L_bright and L_dark are the means of m over these windows.
+   columns e + 128 <= x < W(0) - 8. L_bright and L_dark are the means of m over these windows.
 
 Figures
    The tone is L_bright - L_dark. The halo is the largest of abs(m(x) - L_bright) over x < e and
@@ -786,6 +799,17 @@ The targets are a tone of 6 +/- 0.3 stops, a texture amplitude of 0.225 to 0.275
 side, a halo of at most 0.5 stop in a three-pass job at every N, and a halo of at most 1 stop in
 a fused job at v = 2 and v = -2.
 
+At larger motion the quads between the old and the new edge position find no level-1 sample of
+their own side within the taps' reach and take the other side's gain. The bit-exact model gives a
+halo of 1.50 stops at v = 4 and v = 8, and of 5.20 and 6.00 stops at v = -4 and v = -8, where the
+bright side moves into the dark one. Video with faster motion at high-contrast edges uses the
+three-pass sequence. At a frame border the clamped taps repeat a sample, so there a moved edge
+can keep the other side's gain even at two quads of motion (1.37 stops for a diagonal edge
+meeting the top border in the model).
+
+The float model of these targets follows the same formats where a plane's range ends: E(1) is
+saturated to the Q4.11 range of the gain plane in both models.
+
 Errors, halt and abort
 ----------------------
 
@@ -802,22 +826,30 @@ error address, and later ones only count in ``AXI_ERRORS``. Writing
 4. sends the W beats still owed for issued AWs with ``wstrb`` zero (a beat
    already presented keeps its strobes until it is taken, as AXI requires);
 5. waits for the B response of every outstanding write;
-6. returns every unit to its reset state;
+6. returns the read and write masters and the datapath units to their reset
+   state, staged writes included, while the descriptor staging, the curve
+   banks, the counters and the captured error are kept;
 7. raises ``AXI_ERROR`` or ``ABORTED`` and clears ``STATUS.DRAINING``.
 
 ``STATUS.HALTED`` stays set until software clears the raised cause, after
-which pushes are accepted. The cause is raised at most 64 cycles after the
+which pushes are accepted. An error response during a halt is counted in
+``AXI_ERRORS`` and captured when nothing is captured yet, but raises no
+cause of its own, so a halt started by an abort raises ``ABORTED`` only.
+Writing 1 to ``IRQ_STATUS.AXI_ERROR`` clears ``ERR_INFO`` and the error
+address whether the bit is set or not. The cause is raised at most 64 cycles after the
 last outstanding response arrives or the last owed W beat is accepted,
 whichever is later. An abort written while a halt is in progress is ignored.
 An abort of an idle block halts it like any other.
 
 A halted job leaves the planes of its passes partly written. A fused job that
 names that job's gain plane as ``GAIN_IN_BASE`` would apply a gain made of two
-frames, so after a halt software starts a video sequence with a job without
-``GAIN_IN``, or alternates two gain buffers.
+frames, so after a halt, or a reset during a job, software starts a video
+sequence with a job without ``GAIN_IN``, or alternates two gain buffers.
 
 A response whose ID is not outstanding is accepted, discarded, counted in
 ``PROTO_ERRORS`` and raises ``PROTOCOL_ERROR``. It does not halt the engine.
+It counts once per R beat and once per B response, and its response code is
+neither counted in ``AXI_ERRORS`` nor captured.
 
 Where requests meet
 -------------------
@@ -836,6 +868,14 @@ Where requests meet
      - the R error is captured, and both are counted
    * - ``ABORT`` during a halt
      - ignored
+   * - ``ABORT`` in the cycle where the running job would complete
+     - the halt wins: the job is dropped without ``JOB_DONE`` and ``ABORTED`` is raised
+   * - An SLVERR or DECERR on the last B response of a job
+     - the job is dropped without ``JOB_DONE`` and ``AXI_ERROR`` is raised
+   * - ``PUSH`` and ``ABORT`` in one write of ``CTRL``
+     - the push is refused with code 1
+   * - A curve bank write in the cycle where the last job naming the bank completes
+     - refused with PSLVERR, because the entry is freed at the end of that cycle
    * - A staging register written while jobs run
      - only the staging copy changes
    * - A write to a curve bank named by a queued or running job

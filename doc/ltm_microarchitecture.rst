@@ -92,7 +92,10 @@ stream order (``tcn_ltm_rd_beat_t``). A stream is a number of rows of
 in 16-beat chunks, top chunk first (``bottom`` low) then the same chunk of the
 bottom row. ``chunk_last`` marks the last beat of every chunk of either row,
 ``row_last`` the last beat of a row (in a chunked stream, of the bottom row),
-and ``frame_last`` the stream's last beat. Beats past the row's bytes carry
+and ``frame_last`` the stream's last beat. In a plain stream ``chunk_last``
+marks every sixteenth beat of a row and the row's last beat, and ``bottom`` is
+low. The ``rows`` of a chunked stream counts memory rows, so it reads
+``rows / 2`` quad rows. Beats past the row's bytes carry
 whatever memory holds, and consumers ignore them.
 
 Stream 0 goes to both the luma and the reconstruction unit, and stream 1 to
@@ -139,6 +142,88 @@ Every unit gates its own clock through ``tcn_clock_gate``, open while it has a
 pass, data or a flush to handle. The read and write masters also open on
 ``rvalid`` and ``bvalid``, so a stray response is taken at any time.
 
+Targets
+-------
+
+The block's targets are its own. Each is measured by a top-level case of the
+test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Figure
+   * - Full-resolution passes
+     - at least 1.8 input pixels per cycle averaged over the pass, with
+       80-cycle read latency and AW and W ready 70% of cycles, on a
+       1024 x 576 frame with N = 5
+   * - Whole jobs
+     - at most 0.66 cycles per input pixel for a fused job and 1.22 for a
+       three-pass job, every pass and fence included, on the same frame
+   * - AXI bytes
+     - at most 1.05 times the ideal on the same frame, the ideal being every
+       plane that a pass needs read once and every plane it produces written
+       once, with no stride padding
+   * - Accuracy
+     - output within 1 LSB of a float model, given the design's own final log
+       gain, on 99.9% of pixels and never more than 2 LSB off; the final log
+       gain within 1/128 stop of a float model of the whole algorithm, with
+       the same curve and range tables, on every quad
+   * - Invariants
+     - identity curves return the scaled input exactly; a flat frame gets one
+       gain; every gain lies within the job's clamps; the four pixels of a
+       quad get one gain
+   * - Tone
+     - as stated under Tone targets in the interface specification: 6 +/- 0.3
+       stops between regions 12 stops apart, texture within 10%, halo at most
+       0.5 stop at every N in a three-pass job and 1 stop in a fused job whose
+       edge moved 2 quads
+   * - Power
+     - an idle gap between video jobs at most 10% of active dynamic power;
+       energy per 3840 x 2160 video frame reported for both sequences
+   * - Timing and layout
+     - slack at or above 0 at 2.60 ns before placement, the layout rules of
+       the merge engine, and a gate-level test
+
+The byte target is stated for its frame because small frames of odd size
+lose more to the rounding of short rows up to whole beats (a 66 x 66
+three-pass job in 16-bit containers reads and writes 1.14 of its ideal).
+
+Budgets
+-------
+
+A full-resolution pass handles one quad every two cycles, so a 1024 x 576
+frame takes 294,912 cycles at the peak rate and 327,680 at 1.8 pixels per
+cycle. The reconstruction pass handles one level sample per cycle, about
+49,000 cycles at N = 5. A fused job at exactly 1.8 pixels per cycle and one
+sample per cycle needs 376,640 cycles of the 389,284 that 0.66 allows, and a
+three-pass job 704,320 of 719,585. The margins, 12,644 and 15,265 cycles,
+pay for the fences (one per pass and per reconstruction level, each about one
+write latency plus the last burst, under 300 cycles), the switch between the
+two rows of a chunk pair (absorbed by the luma's double-buffered chunk
+buffer), and write backpressure (absorbed by the write master's staging of
+at least 32 beats per client).
+
+.. list-table:: SRAM at 8192-pixel width
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Store
+     - Size
+   * - Pyramid line buffers (level-1 input is 4096 samples wide)
+     - about 0.5 Mbit
+   * - Gain-plane ring, five level-1 rows and one being filled
+     - 6 x 2048 x 32 bits, 393 kbit
+   * - Reconstruction rings, five coarse rows of G and E and one being filled
+     - 6 x 1024 x (16 + 22) bits, 233 kbit
+   * - Read reorder buffer
+     - 256 beats of 128 bits, 32 kbit
+   * - Write staging
+     - at least 32 beats of 128 bits per client
+   * - Histogram and curve banks
+     - 2 kbit and 3.4 kbit, in flops
+
 Algorithm choices
 -----------------
 
@@ -179,9 +264,13 @@ linear ramp exact.
      - 0.21 stop
      - 0.25 stop
 
-The range weight is 14 bits, with 6 fraction bits kept from the interpolation of the table.
-With 4 fraction bits the rounding of small weights alone gave 0.0083 stop of log gain error on
-the accuracy case, above the 1/128 stop target.
+The range weight is 16 bits, with 8 fraction bits kept from the interpolation of the table.
+Fewer bits fail where the coarse taps of a quad next to an edge fall on the 2-to-1 segment of
+the default table, because there the rounding of two small weights shifts the weighted mean
+between the two sides. On a step from 5626 to 127 through one column of 780 at N = 3 with the
+default tables, the bit-exact model is 0.0087 stop from the float model with 6 fraction bits,
+above the 1/128 stop target, and 0.0014 stop with 8 bits, the same as with the interpolation
+not rounded at all.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -250,7 +339,7 @@ down to -0.19, and detail curves of slope 2, 1.5, 0.5 and 1.25 below half a stop
      - Measured
      - Target
    * - Final log gain against the float model, every quad
-     - 0.0017 stop
+     - 0.0010 stop
      - 1/128 stop (0.0078)
    * - Output against the float scaling of the design's own log gain, beyond 1 LSB
      - 2.1e-6 of pixels
@@ -281,14 +370,14 @@ Error budget
    * - Total with the range table interpolated without rounding, mostly quantized guides
        through the range weights
      - 0.0010 stop measured
-   * - Range weight rounding (6 fraction bits)
-     - 0.0007 stop, the difference of the measured totals
+   * - Range weight rounding (8 fraction bits)
+     - no change of the measured total
    * - Division rounding, E(4) to E(1)
      - 2^-17 stop per level
    * - E(1) rounding to Q4.11 and the final division
      - 2^-11 stop (0.00049)
    * - Total, measured
-     - 0.0017 stop, against 0.0078
+     - 0.0010 stop, against 0.0078
 
 The E planes carry 16 fraction bits. With 13 fraction bits the measured total was 0.0022 stop,
 so 16 bits leaves the budget to the guides and the weights and costs nothing in a 32-bit word.

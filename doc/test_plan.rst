@@ -141,6 +141,11 @@ every byte written with the model's memory image.
    * - ``stream_faults``
      - Short and long lines, too few and too many lines, a start of frame
        inside a line, and the line timeout in the last frame.
+   * - ``stream_missing_tlast``
+     - Complete last lines without ``tlast``, followed at once by the next
+       frame of the job, at once by the next job, and after a gap. Each
+       faulted job must report a frame error, and the job that follows at
+       once must not.
    * - ``refusals``
      - Every refusal code but the reserved code 9, a full queue, and a push
        while halted.
@@ -805,3 +810,120 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        random cases draw ready percentages down to 10 and latencies up to
        600 cycles, and halt the block by an abort or an error response on
        each client under that traffic.
+
+Tone-mapping engine
+-------------------
+
+The tone-mapping engine has its own testbench, ``tb_ltm_top``, which plays a
+case folder against ``tcn_ltm_top`` as a black box and checks every byte
+written against the bit-exact model (``dv/ltm/model``), written from the
+Tacna-LTM interface specification. The folder format is in the tone-mapping
+verification document. ``scripts/run_tests.py --block ltm`` runs the
+engine's tests alone.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``unit/ltm_ctrl``
+     - Register reset values and access rules, each refusal code and their
+       priority, the plane layout for several sizes against formulas in the
+       testbench, the pass sequence and stream settings of both sequences at
+       N = 2 and 5 with done pulses from a stub in random order and delay,
+       the fence, completion and the interrupt, the curve lock, an abort and
+       an error with the halt, flush and cause.
+   * - ``unit/ltm_axi``
+     - Both masters against a behavioural AXI slave with random latency up
+       to 120 cycles, reordered and interleaved R, 70% ready, B reordering,
+       errors and stray responses: chunked and plain streams at widths that
+       are not a multiple of the chunk and across 4 KB, consumers that wait
+       on each other, every write byte once with its strobes, a halt with
+       sixteen reads outstanding and owed W beats, and the raw stream's
+       sustained rate.
+   * - ``unit/ltm_luma_pyramid``
+     - G0, histogram records and level planes against a behavioural model
+       in the testbench for the smallest frame at N = 5, odd level sizes in
+       all four Bayer phases, both containers, the 8192-wide and 6144-high
+       frames, saturated counts, slow writes and a flush in mid-pass.
+   * - ``unit/ltm_upsample``
+     - The edge-aware upsample against vectors from the bit-exact model,
+       including constant planes and extreme weight sums, and its divider
+       against integer division over every weight sum and 42-bit sums.
+   * - ``unit/ltm_recon``
+     - E planes and gain planes against the bit-exact model for eight level
+       shapes, with saturation, stalls and a flush in mid-pass.
+   * - ``unit/ltm_apply``
+     - Output bursts against the bit-exact model with a gain plane, with an
+       earlier frame's plane and without one, at widths from 64 to 8192,
+       both containers and output widths, both clamps, at full rate and
+       with random gaps.
+   * - ``model/ltm_self_test``
+     - A sample-by-sample implementation of the arithmetic against the
+       vectorized model, validation, layout and the post-run checks' own
+       fault detection.
+
+Top-level cases
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Checks
+   * - ``still_three_pass``
+     - A three-pass still job.
+   * - ``fused_chain3``, ``fused_no_plane``, ``three_pass_between_fused``
+     - A fused sequence of three jobs chaining gain planes, a fused job
+       without an input plane, and a three-pass job between fused ones.
+   * - ``identity_exact``
+     - Identity curves return ``round((p - P_in) 2^-S) + P_out`` exactly,
+       in both containers and output widths.
+   * - ``flat_frame``, ``gain_clamps``, ``quad_one_gain``
+     - One gain over a flat frame, gains at both clamps, one gain per quad.
+   * - ``tone_halo_n2`` to ``tone_halo_n5``
+     - Two regions 12 stops apart with 0.25-stop textures at N = 2 to 5:
+       tone, texture and halo as the specification defines them.
+   * - ``fused_motion_2``, ``fused_motion_4``, ``fused_motion_8``
+     - Edges moved by 2, 4 and 8 quads in fused jobs; the 2-quad halo at
+       most 1 stop, the others measured.
+   * - ``accuracy_n5``, ``accuracy_range_edge``
+     - Final log gain within 1/128 stop of the float model on every quad,
+       and the output against the float scaling of the design's own log
+       gain.
+   * - ``rate_fused``, ``rate_three_pass``
+     - 1024 x 576 at N = 5 with 80-cycle read latency and AW and W ready
+       70% of cycles: each full-resolution pass, each whole job and the AXI
+       bytes against their targets.
+   * - ``odd_widths``, ``smallest_n5``, ``bayer_phases``,
+       ``containers_outputs``
+     - Widths that are not a multiple of the chunk and odd level sizes, the
+       smallest frame at N = 5, all four Bayer phases, both containers and
+       output widths.
+   * - ``hist_same_bin``, ``curve_lock``, ``refusals``, ``slow_memory``
+     - Back-to-back quads in one histogram bin, a curve write to a locked
+       bank, every refusal code, and slow AR, AW and W readiness.
+   * - ``error_read_each_pass``, ``error_write_each_pass``,
+       ``error_read_recon_drain``
+     - An SLVERR or DECERR on R and on B in each pass of both sequences,
+       with the captured error, the counts, and a clean job after the cause
+       is cleared.
+   * - ``abort_sixteen_reads``, ``abort_owed_writes``
+     - An abort in each pass at the most reads the pass keeps outstanding
+       (sixteen in the level-1 reconstruction), and with W beats owed.
+   * - ``halt_recon_no_plane``, ``push_during_halt``, ``stray_responses``
+     - A halt in the reconstruction pass followed by a job without an input
+       plane, pushes refused during a drain, and stray R and B responses.
+   * - ``reset_mid_pass``, ``reset_access``
+     - Resets in mid-pass with traffic outstanding, and every port used in
+       the first cycle after a reset.
+
+A pass runs from its first AR or AW to the B response that completes its
+writes, and a job from the later of its push and the previous job's last B
+response to its own last B response. Every case runs with the port rules of
+the specification checked each cycle and with the units' checkers bound.
