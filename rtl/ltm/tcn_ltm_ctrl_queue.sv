@@ -72,11 +72,10 @@ module tcn_ltm_ctrl_queue
         .clk_o    (entry_clk)
     );
 
+    // the gate carries the write enable, so the flops need no hold path
     always_ff @(posedge entry_clk) begin
-      if (entry_write) begin
-        entry_desc_q   <= staging_i;
-        entry_layout_q <= layout_i;
-      end
+      entry_desc_q   <= staging_i;
+      entry_layout_q <= layout_i;
     end
 
     assign entry_desc[i]   = entry_desc_q;
@@ -128,7 +127,7 @@ module tcn_ltm_ctrl_queue
   always_ff @(posedge shadow_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q <= '0;
-    end else if (job_start) begin
+    end else begin
       job_q.desc   <= entry_desc[head_q];
       job_q.layout <= entry_layout[head_q];
     end

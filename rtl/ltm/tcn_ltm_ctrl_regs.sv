@@ -184,8 +184,9 @@ module tcn_ltm_ctrl_regs
   assign curve_data_o = wdata[POINT_W-1:0];
   assign curve_write_o = write_apply && curve_region;
 
-  // a transfer is taken in its setup cycle and answered in its first access cycle; a push
-  // waits for the checker. one whose setup fell in reset is taken in its access phase.
+  // a transfer is taken in its setup cycle and answered in its first access cycle, and a push
+  // waits for the checker. a transfer whose setup fell in reset is taken in its access phase
+  // and answered one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_q     <= 1'b0;

@@ -109,8 +109,8 @@ module tcn_ltm_ctrl_seq
   assign job_done          = fence_done && pass_q.last;
   assign pass_load         = load_q && !halt_start_i;
 
-  // done pulses count from the cycle after the start; the idle flag is read from the second
-  // cycle after the last of them, so a write master that goes busy a cycle late is still seen
+  // done pulses count from the cycle after the start. the idle flag is read from the second
+  // cycle after the last of them, so a write master that goes busy a cycle late is still seen.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q     <= '0;

@@ -121,7 +121,7 @@ module tcn_ltm_ctrl_checker
     endcase
   end
 
-  // fence model: every participant done, then the write master idle
+  // fence model, every participant done and then the write master idle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q            <= '0;
