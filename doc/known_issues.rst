@@ -208,3 +208,61 @@ Weaknesses
        counts one. The stream fault table does not say which is right,
        because no beat arrives late. No case covers it, and it was found by
        reading the design and the model.
+
+Tone-mapping engine
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Proofs
+     - No SymbiYosys proof of the tone-mapping engine exists yet: the bus
+       rules of both masters, the queue, the shadow set, the abort bound and
+       the exactly-once order of plane rows are checked only by the
+       concurrent assertions of the checkers and the testbench in
+       simulation.
+   * - Coverage
+     - ``make coverage`` measures the merge engine only. The tone-mapping
+       engine's line, branch and cover-point figures have not been taken.
+   * - Synthesis, power, layout and gate level
+     - ``make synth``, ``make power``, ``make pnr`` and ``make gls`` run on
+       the merge engine only. The tone-mapping engine has not been
+       synthesized as a whole, so its slack, size, idle-gap power and
+       energy per frame are not measured. Synthesized alone before the
+       range weight grew to 16 bits, ``tcn_ltm_upsample`` took about 58,000
+       cells and ``tcn_ltm_recon`` about 100,000 with +701 ps of slack at
+       2.60 ns, and after it the upsample alone has +830 ps. The block is
+       therefore well above what one layout run can take and needs parts.
+   * - Sixteen reads outstanding in every pass
+     - The read master gives the raw stream 8 IDs and each plane stream 4,
+       so a pass holds at most 8 reads outstanding with one stream (the
+       pyramid and fused passes), 12 with two (the apply pass and the inner
+       reconstruction levels) and 16 only in a reconstruction level that
+       reads three streams. ``abort_sixteen_reads`` aborts each pass at its
+       own peak.
+   * - Simultaneous requests
+     - The outcomes of an abort or an error response in the completion
+       cycle, a push and an abort in one write, a curve write in the
+       completion cycle, a halt during a push's wait states, and an error
+       response during an abort's drain are stated in the specification from
+       a reading of the controller. No test drives them.
+   * - Fused jobs at larger motion
+     - The edge-aware upsampling reaches two level-1 samples, so a fused job
+       whose edge moved by more than two quads gives the quads in between
+       the other side's gain: the halo is 1.50 stops at 4 and 8 quads of
+       motion toward the dark side and 5.20 and 6.00 stops toward the bright
+       side (``fused_motion_4``, ``fused_motion_8``). There is no target
+       for these, and the specification sends such video to the three-pass
+       sequence.
+   * - Moved edges at a frame border
+     - Near a frame border the clamped taps repeat a blurred sample, so a
+       diagonal edge that moved by 2 quads and meets the top border leaves
+       its corner quad 1.37 stops off in the model, against 0.32 in a
+       three-pass job. No case covers it.
+   * - Reconstruction rate
+     - Each fine row of a level loses 3 cycles priming the tap window and
+       each level waits for three coarse rows before it starts, about 3.5%
+       over one sample per cycle. The whole-job targets are met with it.

@@ -838,7 +838,8 @@ cause of its own, so a halt started by an abort raises ``ABORTED`` only.
 Writing 1 to ``IRQ_STATUS.AXI_ERROR`` clears ``ERR_INFO`` and the error
 address whether the bit is set or not. The cause is raised at most 64 cycles after the
 last outstanding response arrives or the last owed W beat is accepted,
-whichever is later. An abort written while a halt is in progress is ignored.
+whichever is later. An abort written while ``STATUS.HALTED`` is set is ignored, and an error
+response then starts no new halt.
 An abort of an idle block halts it like any other.
 
 A halted job leaves the planes of its passes partly written. A fused job that
@@ -873,7 +874,9 @@ Where requests meet
    * - An SLVERR or DECERR on the last B response of a job
      - the job is dropped without ``JOB_DONE`` and ``AXI_ERROR`` is raised
    * - ``PUSH`` and ``ABORT`` in one write of ``CTRL``
-     - the push is refused with code 1
+     - the push is validated first; when it is accepted the abort then halts the engine and
+       empties the queue, the pushed job included, and when it is refused the write changes
+       nothing else and no halt starts
    * - A curve bank write in the cycle where the last job naming the bank completes
      - refused with PSLVERR, because the entry is freed at the end of that cycle
    * - A staging register written while jobs run

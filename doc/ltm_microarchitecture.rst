@@ -48,13 +48,21 @@ Units
 Passes
 ------
 
+In the layout that the controller derives at push, index 0 is the quad grid,
+with its width and height and zero bases, ``e_base[1]`` is ``GAIN_OUT_BASE``
+and ``e_stride[1]`` the gain plane's stride. Levels above N are computed too
+and not used. A disabled read stream is all zero, and ``pass.level`` is 0
+outside the reconstruction pass.
+
 The controller starts a pass with a one-cycle ``pass_start`` and holds
 ``pass`` (kind, level, read stream settings) until the next start. The shadow
 job ``job`` and the selected bank's ``curves`` are stable from the first pass
 of a job to its completion. Every unit that takes part in a pass pulses its
 ``done`` once for that pass, after its last handshake of the pass. The next
 pass starts when every participant has pulsed ``done`` and the write master is
-idle, which is the fence of the specification.
+idle, which is the fence of the specification. The controller reads the
+idle flag from the second cycle after the last done pulse, so a write master
+that turns busy a cycle late is still seen.
 
 .. list-table::
    :header-rows: 1

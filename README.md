@@ -9,6 +9,9 @@ curve can follow. The result and per-tile statistics are written over AXI4.
 Software drives the block through APB registers and a four-entry job queue.
 The RTL is hand-written SystemVerilog for one clock near 384 MHz on ASAP7.
 
+The repository also holds its first companion block, the Tacna-LTM local
+tone-mapping engine, which is described in [its own section](#tacna-ltm-tone-mapping-engine).
+
 ```
  s_axis ──> tcn_ingress ──(raw and pyramid bursts)──────────────────┐
                ^                                                    v
@@ -103,6 +106,10 @@ No known issue is a data corruption, a hang or a lost interrupt.
   [known issues](doc/known_issues.rst).
 - [Verification](dv/README.rst): case files and the testbench.
 - Register header for software: `sw/tcn_hdr_regs.h`.
+- Tone-mapping engine: [interface specification](doc/ltm_interface.rst),
+  [microarchitecture](doc/ltm_microarchitecture.rst),
+  [verification](dv/ltm/README.rst) and `sw/tcn_ltm_regs.h`. Its review
+  rows, test plan and known issues are sections of the common documents.
 
 ## Building and testing
 
@@ -124,10 +131,16 @@ make pnr-report  # one row for every layout part run so far
 make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
 
-CI runs `.ci/run`, which calls `make lint elab formal coverage test` and
-then `make mutants`. Its last run on a clean clone took 29 minutes on 8
-cores next to a synthesis and a layout run, and ended with 91 passed, 0
-failed.
+CI runs `.ci/run` on a clean clone, which calls `make lint`, `make elab`
+and `make formal` beside `make coverage test`, and then `make mutants`. It
+must finish within 45 minutes on 8 cores and 75 minutes on 2. Given together,
+`coverage` and `test` run every test once: the merge block's cases and unit
+testbenches run from their coverage builds, and `make test` prints its
+summary from the same runs. Builds go through ccache, which CI keeps in
+`build/ccache`, so a mutant tree recompiles little more than its changed
+module. Its last run on a clean clone, before the tone-mapping engine, took
+29 minutes on 8 cores next to a synthesis and a layout run, and ended with
+91 passed, 0 failed.
 
 ## Measured results
 
@@ -521,3 +534,85 @@ while the reader is out of its idle state.
 
 CI does not run `make gls`, because it needs the netlist of `make synth`,
 which runs outside CI, and one case takes 10 to 20 minutes.
+
+## Tacna-LTM tone-mapping engine
+
+Tacna-LTM reads one linear Bayer frame from memory, such as the merge
+engine's 20-bit output, and writes a 12- or 14-bit Bayer frame whose dynamic
+range is compressed by a smooth, edge-aware local gain. The gain is computed
+in the log2 domain on a Gaussian pyramid of the quad luma and carried down
+the pyramid level by level with an edge-aware upsampling, and the four pixels
+of each Bayer quad get one gain. It is usable alone, with its own top
+(`tcn_ltm_top`), file lists (`rtl/tcn_ltm_sim.f`, `rtl/tcn_ltm_syn.f`),
+registers, interrupt and tests, and it shares the common library and test
+models with the merge engine.
+
+```
+ APB <──> tcn_ltm_ctrl ──(job, curves, pass, halt, flush)──> every unit
+ irq <──┘    ^ done, idle, errors
+
+ AXI AR/R <──> tcn_ltm_rd ─(raw chunk pairs)─> tcn_ltm_luma ─(G0)─> tcn_ltm_pyramid ─(levels)──┐
+                 │  │                             │ (quads)                                    │
+                 │  └─(gain plane)──> tcn_ltm_apply <┘ ─(output)─────────────────────────────────┤
+                 └─(G, E rows)──> tcn_ltm_recon ─(E and gain planes)─────────────────────────────┤
+                                  tcn_ltm_luma ─(histogram record)───────────────────────────────┤
+                                                                                               v
+                                                                     tcn_ltm_wr ──> AXI AW/W/B
+```
+
+### Features
+
+- Three-pass jobs (pyramid, reconstruction, apply) for stills and fused jobs
+  for video, which apply the gain plane of an earlier frame while building
+  this frame's pyramid, chosen per job in a four-deep validated queue with
+  shadow registers.
+- 20-bit input in 32-bit containers or up to 16 bits in 16-bit ones, 12- or
+  14-bit output, input and output pedestals, luma weights per Bayer color
+  in all four phases, 2 to 5 pyramid levels, gain clamps and an output shift.
+- Quad luma and log2 from a generated table, a 64-bin histogram with a clip
+  count written as one record, Gaussian levels from line buffers in RAM
+  macros sized for 8192-pixel frames.
+- A 33-point base curve, four 17-point detail curves and a 16-entry range
+  table per curve bank, two banks locked while a job names them.
+- An edge-aware upsampling of 3 x 3 taps two coarse samples apart, weighted
+  by the range table and normalized with a correctly rounded quotient, used
+  by the reconstruction and the apply, an exp2 table and the gain multiply in
+  16x16 stages.
+- AXI masters with 16 IDs, a reorder buffer and a share of IDs per read
+  stream, staging per write client, fences between passes, error capture,
+  abort and a drain that finishes every burst before the interrupt.
+- A clock gate on every unit.
+
+### Measured results
+
+Figures come from the top-level cases of `make test`, bit-exact against the
+reference model. The targets are the block's own.
+
+| Figure | Target | Measured | Case |
+|---|---|---|---|
+| Fused pass, input pixels per cycle, 1024 x 576, N = 5, 80-cycle read latency, AW and W ready 70% | >= 1.8 | 1.991 | `rate_fused` |
+| Pyramid and apply passes, same conditions | >= 1.8 | 2.971 and 1.991 | `rate_three_pass` |
+| Cycles per input pixel, fused job | <= 0.66 | 0.590 | `rate_fused` |
+| Cycles per input pixel, three-pass job | <= 1.22 | 0.927 | `rate_three_pass` |
+| AXI bytes over ideal | <= 1.05 | 1.0059 (fused), 1.0037 (three-pass) | `rate_fused`, `rate_three_pass` |
+| Final log gain against the float model, every quad | <= 1/128 stop | 0.00085 stop, 0.00136 stop at a one-quad column | `accuracy_n5`, `accuracy_range_edge` |
+| Output within 1 LSB of float, given the design's log gain | >= 99.9%, never > 2 LSB | 100%, largest 0.967 LSB | `accuracy_n5` |
+| Tone between regions 12 stops apart, N = 2 to 5 | 6 +/- 0.3 stops | 6.005 to 6.007 | `tone_halo_n2` to `tone_halo_n5` |
+| Texture amplitude of 0.25 stop, away from the edge | within 10% | 0.2466 to 0.2500 | same |
+| Halo, three-pass, N = 2, 3, 4, 5 | <= 0.5 stop | 0.186, 0.138, 0.159, 0.202 | same |
+| Halo, fused, edge moved by 2 quads | <= 1 stop | 0.249 | `fused_motion_2` |
+| Halo, fused, edge moved by 4 and 8 quads | none | 1.50 and 1.50 toward the dark side, 5.20 and 5.99 toward the bright side | `fused_motion_4`, `fused_motion_8` |
+| Identity curves return the scaled input exactly | exact | exact | `identity_exact` |
+
+Errors on R and B in every pass, aborts with reads outstanding and W beats
+owed, a halt in the reconstruction pass, stray responses and resets in
+mid-pass run bit-exact in their cases (see the test plan).
+
+### Not done
+
+The tone-mapping engine has no SymbiYosys proofs and no coverage figure yet,
+and it has not been synthesized, measured for power, laid out or simulated at
+gate level: `make formal`, `make coverage`, `make synth`, `make power`,
+`make pnr` and `make gls` cover the merge engine only. The known issues list
+these and the engine's weaknesses.
+
