@@ -8,6 +8,10 @@ SEED ?= 1
 JOBS ?= 4
 export TMPDIR := /tmp
 
+# Verilator's makefiles compile through ccache where it is installed.
+CCACHE := $(shell command -v ccache)
+export OBJCACHE ?= $(if $(CCACHE),ccache)
+
 TOP := tcn_hdr_top
 SIM_F := rtl/tcn_hdr_sim.f
 SYN_F := rtl/tcn_hdr_syn.f
@@ -85,18 +89,25 @@ build-ltm-top:
 model-test:
 	$(PYTHON) dv/model/test_model.py
 
+# With coverage among the goals, the suite runs once from the coverage builds
+# and serves both, so make test only reports its results.
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+test: suite
+	$(PYTHON) scripts/run_tests.py --report $(SUITE_RESULTS)
+else
 test:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --seed $(SEED)
+endif
 
-test-top: build-top
-	$(PYTHON) scripts/run_tests.py --only top --jobs $(JOBS)
+test-top:
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --only top --jobs $(JOBS) --seed $(SEED)
 
 # mutants
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --work $(BUILD)/mutants --suite $(SUITE_RESULTS)
 
 # proofs of the bus, queue and tile-order properties
 include dv/formal/formal.mk

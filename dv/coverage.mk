@@ -2,19 +2,30 @@
 COV_DIR := $(BUILD)/cov
 COV_MIN ?= 90
 COV_FLAGS := $(VSIM_FLAGS) --coverage-line --coverage-user
-COV_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 COV_UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
-COV_RUNS := $(addprefix $(COV_DIR)/runs/top_,$(COV_CASES)) \
-  $(addprefix $(COV_DIR)/runs/unit_,$(COV_UNITS))
+SUITE_RESULTS := $(BUILD)/logs/suite.json
 
-.PHONY: coverage cov-build cov-run cov-report cov-build-top $(addprefix cov-build-,$(COV_UNITS))
+.PHONY: coverage suite cov-build cov-report cov-build-top $(addprefix cov-build-,$(COV_UNITS))
 
+# With test among the goals the suite runs every test once, here, and make
+# test reports from its results. Alone it runs only the instrumented tests.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+SUITE_SCOPE :=
+else
+SUITE_SCOPE := --covered-only
+endif
+
+coverage: suite
+	$(COV_REPORT)
+
+# runs
 # Runs are cleared first so that a stale coverage.dat never enters the merge.
-coverage:
-	rm -rf $(COV_DIR)/runs $(COV_DIR)/annotated
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory cov-build
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory cov-run
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory cov-report
+# A failing run keeps its coverage and is listed in the report, because the
+# figure should describe the suite as it is, known failures included.
+suite:
+	rm -rf $(COV_DIR)/runs $(COV_DIR)/annotated $(SUITE_RESULTS)
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --seed $(SEED) \
+	  --coverage $(COV_DIR) --record $(SUITE_RESULTS) $(SUITE_SCOPE)
 
 # builds
 cov-build: cov-build-top $(addprefix cov-build-,$(COV_UNITS))
@@ -27,30 +38,9 @@ $(addprefix cov-build-,$(COV_UNITS)): cov-build-%:
 	@mkdir -p $(COV_DIR)/unit/$*
 	$(VERILATOR) $(COV_FLAGS) --top-module tb_$* -f dv/unit/$*/tb.f --Mdir $(COV_DIR)/unit/$* -o Vtb_$* > $(COV_DIR)/unit/$*/build.log 2>&1 || (tail -40 $(COV_DIR)/unit/$*/build.log; exit 1)
 
-# runs
-# A failing run keeps its coverage and is listed in the report, because the
-# figure should describe the suite as it is, known failures included.
-cov-run: $(COV_RUNS)
-
-$(COV_DIR)/runs/top_%: dv/tests/cases/%.json
-	@mkdir -p $(COV_DIR)/runs
-	@rm -rf $(COV_DIR)/cases/$* && mkdir -p $(COV_DIR)/cases/$*
-	@{ $(PYTHON) dv/model/gen_case.py $< $(COV_DIR)/cases/$* && \
-	  $(COV_DIR)/top/Vtb_top +case=$(COV_DIR)/cases/$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +verilator+coverage+file+$(COV_DIR)/cases/$*/coverage.dat && \
-	  $(PYTHON) dv/model/check_case.py $(COV_DIR)/cases/$* ; } > $(COV_DIR)/cases/$*/run.log 2>&1 \
-	  && echo PASS > $@ || echo FAIL > $@
-	@echo "$$(cat $@) top/$*"
-
-$(COV_DIR)/runs/unit_%:
-	@mkdir -p $(COV_DIR)/runs
-	@rm -f $(COV_DIR)/unit/$*/coverage.dat
-	@$(COV_DIR)/unit/$*/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
-	  +verilator+coverage+file+$(COV_DIR)/unit/$*/coverage.dat > $(COV_DIR)/unit/$*/run.log 2>&1 \
-	  && echo PASS > $@ || echo FAIL > $@
-	@echo "$$(cat $@) unit/$*"
-
 # merge, annotate and report
-cov-report:
-	$(PYTHON) scripts/coverage.py --dir $(COV_DIR) --waivers dv/coverage_waivers.txt --min $(COV_MIN) \
+COV_REPORT = $(PYTHON) scripts/coverage.py --dir $(COV_DIR) --waivers dv/coverage_waivers.txt --min $(COV_MIN) \
 	  --cover-source dv/checkers/tcn_cover.sv --cover-waivers dv/cover_waivers.txt
+
+cov-report:
+	$(COV_REPORT)

@@ -148,7 +148,7 @@ def main():
             missing.append(f"{group}/{test}")
         runs.append((f"{group}/{test}", state))
     if not data:
-        sys.exit("no coverage data found, run the cov-run target first")
+        sys.exit("no coverage data found, run the suite target first")
 
     # merge and annotate
     merged = os.path.join(args.dir, "merged.dat")

@@ -9,6 +9,7 @@ import concurrent.futures
 import csv
 import fnmatch
 import glob
+import json
 import os
 import re
 import shutil
@@ -319,19 +320,27 @@ def prove_equivalent(row, tree):
     with open(config, "w") as handle:
         handle.write("[gold]\n" + section(ROOT) + "\n[gate]\n" + section(tree)
                      + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    try:
-        result = subprocess.run(f"cd {work} && eqy -f mutant.eqy", shell=True,
-                                capture_output=True, text=True, timeout=600,
-                                env=dict(os.environ, TMPDIR="/tmp"))
-    except subprocess.TimeoutExpired:
-        return False
-    return "PASS" in result.stdout and result.returncode == 0
+    code, output = shell(f"cd {work} && TMPDIR=/tmp eqy -f mutant.eqy", 1200)
+    return code == 0 and "PASS" in output
+
+
+def suite_passes(path):
+    """Tests that passed in a suite run newer than every source, or none."""
+    if not path or not os.path.exists(path):
+        return set()
+    newest = max(os.path.getmtime(os.path.join(folder, name))
+                 for top in ("rtl", "dv", "scripts")
+                 for folder, _, names in os.walk(os.path.join(ROOT, top)) for name in names)
+    if os.path.getmtime(path) < newest:
+        return set()
+    return {name for name, result in json.load(open(path)).items() if result[0] == 0}
 
 
 # A test whose own run fails on the product makes its mutants count as not
 # killed. The product's testbenches are built first, which also fills the
-# compiler cache for the mutant builds.
-def baselines(tests, work, jobs):
+# compiler cache for the mutant builds. A test that passed in a current suite
+# run is not run again.
+def baselines(tests, work, jobs, passed):
     base = os.path.join(work, "base")
     benches = {}
     for test in sorted(tests):
@@ -342,7 +351,7 @@ def baselines(tests, work, jobs):
         code, log = shell(build, 1800)
         if code != 0:
             return {test: False for test in benches[bench]}
-        return {test: shell(test_commands(test, ROOT, base)[1], 1800)[0] == 0
+        return {test: test in passed or shell(test_commands(test, ROOT, base)[1], 1800)[0] == 0
                 for test in benches[bench]}
 
     ready = {}
@@ -360,7 +369,7 @@ def run(args):
     if not rows:
         print("no mutants drawn")
         return 1
-    ready = baselines({r["test"] for r in rows}, args.work, args.jobs)
+    ready = baselines({r["test"] for r in rows}, args.work, args.jobs, suite_passes(args.suite))
     for test in sorted(test for test, passed in ready.items() if not passed):
         print(f"not run: {test} does not pass on the product, so its mutants count as failed")
     active = [r for r in rows if ready[r["test"]]]
@@ -394,6 +403,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--work", default=WORK, help="folder of the mutant trees")
     run_parser.add_argument("--ids", help="one id or a range of ids, such as 31-60")
+    run_parser.add_argument("--suite", metavar="FILE",
+                            help="results of a suite run, whose passing tests need no baseline run")
     args = parser.parse_args()
     args.work = os.path.abspath(args.work)
     if args.command == "draw":

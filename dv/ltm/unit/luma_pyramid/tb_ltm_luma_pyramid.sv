@@ -998,11 +998,10 @@ module tb_ltm_luma_pyramid;
     end
 
     $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0) begin
-      $display("PASS");
-    end else begin
-      $display("FAIL");
+    if (errors != 0) begin
+      $fatal(1, "FAIL");
     end
+    $display("PASS");
     $finish;
   end
 
