@@ -50,6 +50,8 @@ module tb_ltm_axi;
     int r_latency_max;
     int r_gap_pct;
     int r_error_bursts[$];
+    // the first burst of two beats or more from each of these on has rlast one beat early
+    int r_short_bursts[$];
     int r_stray;
     int aw_ready_pct;
     int w_ready_pct;
@@ -77,6 +79,7 @@ module tb_ltm_axi;
     int id;
     longint unsigned addr;
     int len;
+    int last;
     int beat;
     longint unsigned ready_cycle;
     logic [1:0] resp;
@@ -344,6 +347,9 @@ module tb_ltm_axi;
   int r_outstanding_max;
   int r_stray_left;
   int r_stray_sent;
+  int r_short_left[$];
+  int r_short_sent;
+  bit short_beats[longint unsigned];
   int rd_proto_seen;
   err_t rd_errors_expected[$];
   int ar_after_halt;
@@ -404,6 +410,7 @@ module tb_ltm_axi;
         burst.id = int'(m_axi_arid);
         burst.addr = addr;
         burst.len = int'(m_axi_arlen);
+        burst.last = burst.len;
         burst.beat = 0;
         burst.ready_cycle = cycle + longint'($urandom_range(cfg.r_latency_min, cfg.r_latency_max));
         burst.resp = AXI_RESP_OKAY;
@@ -414,6 +421,12 @@ module tb_ltm_axi;
             burst.resp = ($urandom_range(0, 1) == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
             burst.first_error = $urandom_range(0, burst.len);
           end
+        end
+        if (r_short_left.size() > 0 && ar_count >= r_short_left[0] && burst.len > 0) begin
+          burst.last = burst.len - 1;
+          short_beats[addr+16*longint'(burst.len)] = 1'b1;
+          void'(r_short_left.pop_front());
+          r_short_sent++;
         end
         ar_count++;
         rbursts.push_back(burst);
@@ -457,7 +470,7 @@ module tb_ltm_axi;
           m_axi_rid    <= AXI_ID_W'(rbursts[pick].id);
           m_axi_rdata  <= mem_beat(rbursts[pick].addr + 16 * longint'(rbursts[pick].beat));
           m_axi_rresp  <= error_beat ? rbursts[pick].resp : AXI_RESP_OKAY;
-          m_axi_rlast  <= (rbursts[pick].beat == rbursts[pick].len);
+          m_axi_rlast  <= (rbursts[pick].beat == rbursts[pick].last);
           if (rbursts[pick].beat == rbursts[pick].first_error) begin
             err_t expected_error;
             expected_error.write  = 1'b0;
@@ -466,7 +479,7 @@ module tb_ltm_axi;
             expected_error.source = rbursts[pick].stream;
             rd_errors_expected.push_back(expected_error);
           end
-          if (rbursts[pick].beat == rbursts[pick].len) begin
+          if (rbursts[pick].beat == rbursts[pick].last) begin
             rbursts.delete(pick);
           end else begin
             rbursts[pick].beat++;
@@ -494,7 +507,9 @@ module tb_ltm_axi;
           end else begin
             exp_beat_t want;
             want = expected[s].pop_front();
-            if (rd_beat[s].data !== mem_beat(want.addr)) begin
+            // the beat missing from a short burst is drained from a stale reorder word, so only
+            // its flags are checked
+            if (rd_beat[s].data !== mem_beat(want.addr) && !short_beats.exists(want.addr)) begin
               fail($sformatf(
                    "stream %0d beat %0d of %h: data %h", s, delivered[s], want.addr, rd_beat[s].data
                    ));
@@ -975,6 +990,7 @@ module tb_ltm_axi;
     c.r_latency_min = 1;
     c.r_latency_max = 120;
     c.r_gap_pct = 10;
+    c.r_short_bursts = '{};
     c.r_stray = 0;
     c.aw_ready_pct = 70;
     c.w_ready_pct = 70;
@@ -1046,6 +1062,7 @@ module tb_ltm_axi;
       client_credit[c] = 0;
     end
     beats_read.delete();
+    short_beats.delete();
     expected_mem.delete();
     written.delete();
     rd_errors_expected.delete();
@@ -1068,6 +1085,8 @@ module tb_ltm_axi;
     r_outstanding_max = 0;
     r_stray_left = cfg.r_stray;
     r_stray_sent = 0;
+    r_short_left = cfg.r_short_bursts;
+    r_short_sent = 0;
     b_stray_left = cfg.b_stray;
     b_stray_sent = 0;
     rd_proto_seen = 0;
@@ -1137,6 +1156,9 @@ module tb_ltm_axi;
            stream_beats[2],
            w_beats
            ));
+      // a hung master would stall every later scenario too, so the run ends here
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
     end
 
     // reset in mid-traffic, together with the memory model
@@ -1209,6 +1231,7 @@ module tb_ltm_axi;
     end
     if (rd_errors_expected.size() != 0 || wr_errors_expected.size() != 0)
       fail("error reports missing");
+    if (r_short_left.size() != 0) fail($sformatf("%0d short bursts not made", r_short_left.size()));
     if (rd_proto_seen != r_stray_sent) begin
       fail($sformatf("%0d stray R beats, %0d reported", r_stray_sent, rd_proto_seen));
     end
@@ -1216,9 +1239,9 @@ module tb_ltm_axi;
       fail($sformatf("%0d stray B responses, %0d reported", b_stray_sent, wr_proto_seen));
     end
     $display(
-        "%-14s %0d cycles, read beats %0d/%0d/%0d, most reads outstanding %0d, W beats %0d, errors %0d/%0d, strays %0d/%0d",
+        "%-14s %0d cycles, read beats %0d/%0d/%0d, most reads outstanding %0d, W beats %0d, errors %0d/%0d, strays %0d/%0d, short bursts %0d",
         cfg.name, cycle - start, delivered[0], delivered[1], delivered[2], r_outstanding_max,
-        w_beats, rd_err_seen, wr_err_seen, rd_proto_seen, wr_proto_seen);
+        w_beats, rd_err_seen, wr_err_seen, rd_proto_seen, wr_proto_seen, r_short_sent);
     if (cfg.measure_raw) begin
       real rate;
       rate = real'(delivered[0]) / real'(last_beat_cycle - first_beat_cycle + 1);
@@ -1378,6 +1401,16 @@ module tb_ltm_axi;
     c.b_stray = 5;
     run(c);
 
+    // rlast one beat early on six bursts spread over the three streams
+    c = base_cfg("short_bursts");
+    set_stream(c, RD_RAW, 1'b1, 64'h10_0000_0f40, 848, 4 * 200, 8);
+    set_stream(c, RD_PLANE, 1'b0, 64'h11_0000_0ff0, roundup16(4 * 50), 4 * 50, 6);
+    set_stream(c, RD_COARSE_E, 1'b0, 64'h12_0000_0f00, roundup16(2 * 75), 2 * 75, 6);
+    c.stream[RD_PLANE].ready_pct = 20;
+    c.r_short_bursts = '{0, 3, 5, 11, 17, 30};
+    c.r_error_bursts = '{12};
+    run(c);
+
     // an error followed by the halt, as the controller does it
     c = base_cfg("error_halt");
     set_stream(c, RD_RAW, 1'b1, 64'h10_0000_0000, 2048, 4 * 500, 20);
@@ -1464,6 +1497,7 @@ module tb_ltm_axi;
       end
       if (i % 5 == 2) c.halt_cycle = $urandom_range(50, 1500);
       if (i % 7 == 3) c.reset_cycle = $urandom_range(50, 1500);
+      if (i % 4 == 0) c.r_short_bursts = '{$urandom_range(0, 1)};
       c.r_stray = $urandom_range(0, 3);
       c.b_stray = $urandom_range(0, 3);
       run(c);
