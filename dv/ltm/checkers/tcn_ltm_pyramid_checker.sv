@@ -27,7 +27,9 @@ module tcn_ltm_pyramid_checker
     input logic            [MAX_LEVELS-1:0] level_used,
     input logic            [MAX_LEVELS-1:0] level_done_q,
     input logic            [MAX_LEVELS-1:0] level_busy,
-    input logic            [MAX_LEVELS-1:0] writer_busy
+    input logic            [MAX_LEVELS-1:0] writer_busy,
+    input logic            [MAX_LEVELS-1:0] writer_space,
+    input logic                             space_q
 );
 
   localparam int unsigned BeatShift = $clog2(BEAT_BYTES);
@@ -101,6 +103,13 @@ module tcn_ltm_pyramid_checker
   reset_outputs_low :
   assert property (@(posedge clk_i) in_reset |-> !in_ready_o && !wr_beat_valid_o &&
                    !wr_burst_valid_o && !done_o);
+
+  // a flush leaves the unit as a reset does, with room for the next pass
+  flush_to_reset_state :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+                   flush_i |=> !active_q && space_q && (writer_space == '1) &&
+                   (level_done_q == '0) && (level_busy == '0) && (writer_busy == '0) &&
+                   !in_ready_o && !wr_beat_valid_o && !wr_burst_valid_o && !done_o);
 
   // input
   ready_only_in_pass :

@@ -763,6 +763,35 @@ module tb_ltm_luma_pyramid;
     $display("case %-28s cut after %0d cycles", case_name, cut_cycles);
   endtask
 
+  // a pass flushed once its input is in, while the levels still read out their last rows
+  task automatic run_flushed_in_drain(int after_input);
+    longint start_cycle;
+    build_frame();
+    build_model();
+    build_beats();
+    build_job();
+    clear_run();
+    start_pass();
+    start_cycle = cycle;
+    while ((pyramid_seen < quad_count) && (cycle - start_cycle < CaseCycles)) begin
+      @(posedge clk);
+    end
+    expect_equal(pyramid_seen, quad_count, "g0 taken before the flush");
+    repeat (after_input) @(posedge clk);
+    expect_equal(pyramid_done_seen, 0, "pyramid done before the flush");
+    running = 1'b0;
+    @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    repeat (5) @(posedge clk);
+    expect_equal(in_ready, 0, "raw ready after the flush");
+    expect_equal(pyramid_valid || apply_valid, 0, "quads after the flush");
+    expect_equal(client_beat_valid | client_burst_valid, 0, "writes after the flush");
+    expect_equal(pyramid_done_seen, 0, "pyramid done in a flushed pass");
+    $display("case %-28s flushed %0d cycles after the last g0", case_name, after_input);
+  endtask
+
   initial begin
     int seed;
     int random_cases;
@@ -917,6 +946,20 @@ module tb_ltm_luma_pyramid;
     frame_width = 256;
     frame_height = 64;
     pass_kind = PASS_FUSED;
+    run_case();
+
+    // flush while the levels read out their last rows, then a clean pass of the same shape
+    set_defaults();
+    case_name = "flushed in drain";
+    frame_width = 130;
+    frame_height = 66;
+    // the extra last row of G1 (33 samples) is read out from about 7 cycles after the last g0
+    run_flushed_in_drain(16);
+
+    set_defaults();
+    case_name = "after drain flush";
+    frame_width = 130;
+    frame_height = 66;
     run_case();
 
     // rates with a free input: at most two cycles per quad
