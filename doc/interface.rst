@@ -596,8 +596,9 @@ cycle with ``s_axis_tready_o`` low. The job continues and completes.
      - Outcome
    * - Line ends early (``tlast`` before ``WIDTH / 2`` beats)
      - the rest of the line is padded
-   * - Line ends late
-     - beats after the line's ``WIDTH / 2``-th are discarded up to ``tlast``
+   * - Line ends late (no ``tlast`` on the ``WIDTH / 2``-th beat)
+     - the fault is counted at that beat, and later beats are discarded up
+       to ``tlast``
    * - Too many lines
      - lines after the ``HEIGHT``-th are discarded up to the next start of frame
    * - Too few lines, ended by a start of frame
@@ -606,6 +607,10 @@ cycle with ``s_axis_tready_o`` low. The job continues and completes.
      - the current line and frame are padded, then the new frame begins
    * - No beat for ``LINE_TIMEOUT`` cycles inside an unfinished frame
      - the frame is padded to ``HEIGHT`` lines and the job goes on
+
+A late line is a fault whatever follows it. The last line of a frame without
+``tlast`` therefore counts for its own frame, also when the next beat starts a
+frame.
 
 The timeout counts cycles since the frame's last accepted beat, only while a
 frame has started and not all its lines have arrived. It covers a sensor that

@@ -409,6 +409,28 @@ def test_ingest_long_and_extra_lines():
     assert ingest.job is None
 
 
+def test_ingest_missing_last():
+    rng = np.random.default_rng(14)
+    desc = burst_descriptor(3, 64, 64)
+    frames = [rng.integers(0, 4096, (64, 64)) for _ in range(3)]
+    ingest = model.IngestModel()
+    ingest.push(desc)
+
+    # last lines without tlast, the first followed at once by a start of frame
+    first = beats_for(frames[0])
+    first.tlast[-1] = 0
+    second = beats_for(frames[1])
+    second.tlast[-1] = 0
+    together = model.Beats(np.concatenate([first.tdata, second.tdata]),
+                           np.concatenate([first.tuser, second.tuser]),
+                           np.concatenate([first.tlast, second.tlast]))
+    ingest.play([together, model.Gap(40), beats_for(frames[2])])
+
+    job = ingest.done[0]
+    assert all((job.frames[f] == frames[f]).all() for f in range(3))
+    assert ingest.frame_errors == 2 and job.frame_error
+
+
 def test_exposure_match_pairing():
     rng = np.random.default_rng(10)
     desc = burst_descriptor(2, 64, 64, exp_match=1, mode=model.MODE_BRACKET)

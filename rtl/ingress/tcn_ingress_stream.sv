@@ -280,7 +280,10 @@ module tcn_ingress_stream
         col_d         = '0;
         row_d         = row_now + 1'b1;
         push_row_last = 1'b1;
+        // A last beat without tlast is a fault at once. Waiting for the late beats would miss
+        // it after a frame's last line, where a start of frame can follow.
         if (!advance_pad && !advance_last) begin
+          fault     = 1'b1;
           overrun_d = 1'b1;
         end
         if (pad_q && !pad_frame_q) begin
@@ -296,10 +299,8 @@ module tcn_ingress_stream
             if (advance_pad || advance_last) begin
               job_last_o = 1'b1;
             end else begin
-              // a late last line is flagged here, because no armed frame is left to catch its
-              // extra beats. in_jc_last waits a cycle, so the registered error still reaches
-              // the job controller while this job is ingesting.
-              fault    = 1'b1;
+              // in_jc_last waits a cycle after a late last line, so that its registered error
+              // still reaches the job controller while this job is ingesting
               late_end = 1'b1;
             end
           end else begin
