@@ -201,13 +201,6 @@ Weaknesses
        release, so no test reaches the state. Its cover point
        ``pyramid_slots_full`` is waived for that reason in ``make
        coverage``. The state has not been proved unreachable.
-   * - Missing ``tlast`` before a start of frame
-     - When the last line of a frame that is not the job's last ends at its
-       ``WIDTH / 2``-th beat without ``tlast`` and the next beat starts a
-       frame, the design raises no frame error, while the reference model
-       counts one. The stream fault table does not say which is right,
-       because no beat arrives late. No case covers it, and it was found by
-       reading the design and the model.
 
 Tone-mapping engine
 -------------------

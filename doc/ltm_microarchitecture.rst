@@ -45,6 +45,14 @@ Units
    * - ``tcn_ltm_wr``
      - AXI writes for four clients, with staging per client, 16 IDs, and the idle flag that the fences use
 
+The engine shares the common library with the merge engine: the FIFOs, the
+RAM and clock-gate wrappers, and the reciprocal table of the normalizer,
+which the divider of the edge-aware upsampling uses as it is. The merge
+engine's bus masters serve one window buffer or two fixed clients, and its
+pyramid builder decimates by four with accumulators, so neither fits the
+three ordered read streams, the four staged write clients or the 2:1 levels
+here, and the engine has its own.
+
 Passes
 ------
 

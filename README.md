@@ -89,9 +89,6 @@ issues:
   edges of blocks that move on their own, and in `align_bracket_clip` the
   tile is a clipped highlight. They are listed known failures and do not
   fail `make test`.
-- Stream faults: a complete last line of a frame without `tlast`, followed
-  at once by a start of frame, raises no frame error in the design, where
-  the model counts one. The specification does not decide the case.
 - Timing after placement is measured only in the layout parts that have
   been run.
 
@@ -130,6 +127,12 @@ make pnr PART=tcn_merge_accum  # layout of one part, outside CI
 make pnr-report  # one row for every layout part run so far
 make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
+
+`make lint`, `make elab` and `make test` cover both blocks. `BLOCK=hdr` or
+`BLOCK=ltm` gives lint and elaboration one block, and
+`scripts/run_tests.py --block hdr` or `--block ltm` runs one block's tests.
+`make formal`, `make coverage`, `make synth`, `make power`, `make pnr` and
+`make gls` cover the merge engine only.
 
 CI runs `.ci/run` on a clean clone, which calls `make lint`, `make elab`
 and `make formal` beside `make coverage test`, and then `make mutants`. It
