@@ -17,17 +17,15 @@ Features not complete
      - ``make pnr`` lays the block out in 36 parts, the submodules of the
        seven units and the own logic of each unit top, because every unit
        is above the 35,000 cells that one run may take on the build
-       machine. 17 parts have been run to the end, and all of them meet
+       machine. 20 parts have been run to the end, and all of them meet
        setup and hold at the WC and BC corners with no DRC violation (worst
        setup slack 91 ps in ``tcn_ingress_stream``, worst hold slack 0.6 ps
        in ``tcn_ingress_pack``). Their figures are in the layout section of
-       the README. ``tcn_out_write_glue`` and ``tcn_denoise_glue`` fail hold
-       in the clock tree step, where repair reaches the flow's buffer limit
-       with the worst hold slack at -25 ps and -82 ps. 17 parts have not
-       been laid out, which at the rate of the runs so far takes about a
-       day and a half of the machine, and ``tcn_job_queue`` (51,726 cells)
-       is above the limit. Each part is timed against the port budget of
-       the constraints, not against its neighbours, and no layout of the
+       the README. 16 parts have not been laid out, which at the rate of the
+       runs so far takes about a day and a half of the machine, and
+       ``tcn_job_queue`` (51,726 cells) needs the machine alone. Each part
+       is timed against the port budget of the constraints, not against
+       its neighbours, and no layout of the
        whole block as one exists.
 
 Targets missed or not measured
@@ -255,6 +253,12 @@ Tone-mapping engine
        diagonal edge that moved by 2 quads and meets the top border leaves
        its corner quad 1.37 stops off in the model, against 0.32 in a
        three-pass job. No case covers it.
+   * - Repeated code
+     - The tone-mapping testbench repeats the merge testbench's APB command
+       interpreter (about 90 lines) instead of sharing it through
+       ``dv/common``, and the tone-mapping write master repeats the response
+       table of the merge engine's write master (about 36 lines) instead of
+       a common library module. Both copies are tested with their block.
    * - Reconstruction rate
      - Each fine row of a level loses 3 cycles priming the tap window and
        each level waits for three coarse rows before it starts, about 3.5%

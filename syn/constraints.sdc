@@ -25,22 +25,37 @@ if { [info exists ::env(REPORTS_DIR)] } {
   }
 }
 
-# reference pin of a port of a gated box, or nothing. The net of a port is named after it.
-proc gate_reference { port gated_boxes } {
-  set name [get_name $port]
-  set box [string range $name 0 [expr { [string first __ $name] - 1 }]]
-  if { $box eq {} || ![dict exists $gated_boxes $box] } {
-    return {}
+# clock pins of the flops behind the gate, or of every flop when none is
+proc leaf_pins { gated_boxes } {
+  set clock_pins [dict create]
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    dict set clock_pins [get_full_name $pin] 1
   }
-  set clock_net [get_nets [dict get $gated_boxes $box]]
-  return [get_pins -of_objects $clock_net -filter "direction == output"]
+  set gated {}
+  foreach port [lsort -unique [dict values $gated_boxes]] {
+    foreach pin [get_pins -quiet -of_objects [get_nets $port] -filter "direction == input"] {
+      if { [dict exists $clock_pins [get_full_name $pin]] } {
+        lappend gated [get_full_name $pin]
+      }
+    }
+  }
+  if { [llength $gated] == 0 } {
+    set gated [dict keys $clock_pins]
+  }
+  return [lsort $gated]
 }
 
-# In the block the flops of a gated box sit behind the same gate as the glue's own flops. Their
-# ports are timed against the clock at the gate output, so that the gate's insertion delay falls
-# on both ends of the path as it does in the block.
+# In the block the flops at both ends of a port are leaves of one balanced clock tree, behind a
+# clock gate or delayed to match one. A glue part contains its unit's gate and a tree below it,
+# so its data ports are timed against the clock at one of its own flops. Timed at the ideal edge
+# of clk_i, inputs met flops clocked about 300 ps later with only the 130 ps minimum delay, and
+# hold repair after CTS ran into its buffer limit.
+set reference {}
+if { [dict size $gated_boxes] > 0 } {
+  set reference [lindex [leaf_pins $gated_boxes] 0]
+}
+
 foreach port [all_inputs -no_clocks] {
-  set reference [gate_reference $port $gated_boxes]
   if { $reference eq {} } {
     set_input_delay -max $io_max_delay -clock $clk_name $port
     set_input_delay -min $io_min_delay -clock $clk_name $port
@@ -56,7 +71,6 @@ foreach port [all_outputs] {
   if { [string match *__clk_i [get_name $port]] } {
     continue
   }
-  set reference [gate_reference $port $gated_boxes]
   if { $reference eq {} } {
     set_output_delay -max $io_max_delay -clock $clk_name $port
     set_output_delay -min $io_min_delay -clock $clk_name $port

@@ -75,11 +75,10 @@ and the last CI run are from the RTL of this release.
 Not met or not run in this release, each with its entry in the known
 issues:
 
-- Layout: the block is laid out in 36 parts, and 17 of them are
+- Layout: the block is laid out in 36 parts, and 20 of them are
   routed and meet setup and hold at both corners with no DRC violation.
-  Two glue parts fail hold in the clock tree step (worst -82 ps), and 17
-  parts have not been laid out, among them `tcn_job_queue`, which is above
-  the per-run limit. No layout of the whole block as one exists.
+  16 parts have not been laid out, among them `tcn_job_queue`, which needs
+  the machine alone. No layout of the whole block as one exists.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.142 of the ideal bytes against at
   most 1.12.
@@ -174,7 +173,7 @@ bit-exact against the reference model.
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 316 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 17 of 36 parts run to the end (worst setup 91 ps, worst hold 0.6 ps). Two glue parts fail hold in the clock tree step (worst -82 ps), and 17 parts have not been run | `make pnr` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 20 of 36 parts run to the end (worst setup 91 ps, worst hold 0.6 ps). 16 parts have not been run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
 | Idle gap over active dynamic power | <= 10% | 0.47% | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 25.33 mW (0.118 mW in the gap) | `make power` |
@@ -386,7 +385,7 @@ inside them (`tcn_job_queue`, 76,189 to 51,726).
 | tcn_merge_drain | tcn_merge | 35,993 | 2 | 819 | not run |
 | tcn_fetch_window | tcn_tile_fetch | 32,471 | 36 | 820 | not run |
 | tcn_fetch_sched | tcn_tile_fetch | 10,618 | 0 | 865 | passed |
-| tcn_me_sched | tcn_motion_est | 8,789 | 6 | 872 | not run |
+| tcn_me_sched | tcn_motion_est | 8,789 | 6 | 872 | passed |
 | tcn_me_reader | tcn_motion_est | 35,545 | 16 | 874 | not run |
 | tcn_dn_window | tcn_denoise | 29,819 | 0 | 895 | not run |
 | tcn_out_rect | tcn_out_write | 9,622 | 3 | 915 | not run |
@@ -398,7 +397,7 @@ inside them (`tcn_job_queue`, 76,189 to 51,726).
 | tcn_out_curve | tcn_out_write | 8,323 | 4 | 1,048 | passed |
 | tcn_ingress_pack | tcn_ingress | 5,302 | 3 | 1,065 | passed |
 | tcn_ingress_glue | tcn_ingress | 773 | 0 | 1,172 | passed |
-| tcn_out_write_glue | tcn_out_write | 1,865 | 0 | 1,203 | hold failed in the clock tree step |
+| tcn_out_write_glue | tcn_out_write | 1,865 | 0 | 1,203 | passed |
 | tcn_merge_stats | tcn_merge | 4,825 | 0 | 1,206 | passed |
 | tcn_job_validate | tcn_job_ctrl | 3,742 | 0 | 1,239 | passed |
 | tcn_out_axi_wr | tcn_out_write | 10,308 | 3 | 1,270 | not run |
@@ -408,7 +407,7 @@ inside them (`tcn_job_queue`, 76,189 to 51,726).
 | tcn_merge_glue | tcn_merge | 11,318 | 0 | 1,543 | not run |
 | tcn_merge_pass | tcn_merge | 1,403 | 0 | 1,616 | passed |
 | tcn_dn_seq | tcn_denoise | 1,221 | 0 | 1,634 | passed |
-| tcn_denoise_glue | tcn_denoise | 7,261 | 0 | 1,655 | hold failed in the clock tree step |
+| tcn_denoise_glue | tcn_denoise | 7,261 | 0 | 1,655 | passed |
 | tcn_dn_store | tcn_denoise | 11,925 | 34 | 1,691 | not run |
 | tcn_ingress_wr_arb | tcn_ingress | 478 | 0 | 2,006 | passed |
 | tcn_motion_est_glue | tcn_motion_est | 1,178 | 0 | 2,066 | passed |
@@ -436,7 +435,10 @@ the peak of its largest step.
 | tcn_ingress_glue | 1,019 | 0 | 125 | 52.7% | 747.2 | 902.2 | 7.3 | 38.7 | 0 | 0.17 | 0:07 | 1.2 |
 | tcn_job_ctrl_glue | 296 | 0 | 27 | 56.8% | 670.0 | 883.7 | 387.1 | 319.4 | 0 | 0.01 | 0:02 | 1.0 |
 | tcn_job_validate | 4,409 | 0 | 518 | 11.2% | 230.3 | 662.3 | 18.0 | 51.7 | 0 | 0.97 | 0:12 | 3.4 |
-| tcn_motion_est_glue | 1,581 | 0 | 210 | 53.2% | 745.7 | 902.6 | 9.3 | 51.2 | 0 | 0.32 | 0:06 | 1.7 |
+| tcn_motion_est_glue | 1,457 | 0 | 201 | 51.0% | 873.4 | 962.1 | 103.9 | 51.2 | 0 | 0.32 | 0:13 | 1.3 |
+| tcn_out_write_glue | 2,984 | 0 | 315 | 20.8% | 569.7 | 819.2 | 83.6 | 37.9 | 0 | 0.34 | 0:39 | 1.8 |
+| tcn_denoise_glue | 8,639 | 0 | 1,048 | 12.6% | 652.3 | 855.1 | 104.1 | 51.6 | 0 | 0.93 | 1:35 | 6.2 |
+| tcn_me_sched | 11,448 | 6 | 3,012 | 48.7% | 251.9 | 1,053.6 | 23.3 | 11.2 | 0 | 3.86 | 2:24 | 4.2 |
 | tcn_tile_fetch_glue | 2,239 | 0 | 307 | 46.4% | 723.1 | 893.7 | 5.5 | 51.5 | 0 | 0.56 | 0:08 | 2.0 |
 | tcn_merge_stats | 5,052 | 0 | 690 | 47.4% | 575.1 | 831.9 | 11.7 | 49.2 | 0 | 0.85 | 0:15 | 3.6 |
 | tcn_ingress_pack | 5,997 | 3 | 1,553 | 47.2% | 734.7 | 898.3 | 26.0 | 0.6 | 0 | 6.03 | 0:22 | 3.3 |
@@ -444,7 +446,10 @@ the peak of its largest step.
 
 Every part of the table was laid out from the current RTL except
 `tcn_fetch_sched`, whose row address and row store index have been
-given a reset since its run. `tcn_job_ctrl_glue` has no sequential cells, so
+given a reset since its run. `tcn_motion_est_glue`, `tcn_out_write_glue`
+and `tcn_denoise_glue` were laid out with the current constraints, and
+`tcn_ingress_glue`, `tcn_tile_fetch_glue` and `tcn_job_ctrl_glue` with
+the earlier ones, which timed a glue part's ports at the gate output. `tcn_job_ctrl_glue` has no sequential cells, so
 its reset recovery and removal figures do not apply. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
 sized for 45%, and its second run at 4% passed. The small parts and the
@@ -458,12 +463,17 @@ output, four of them pass. Their hold repair inserts many buffers (139 in
 `tcn_ingress_glue`) on inputs from the free-running side (`u_stream`, the
 job controller and `rst_ni`), which reach flops with a clock latency near
 240 ps, because CTS delays the free-running flops to the latency of the
-gated tree. `tcn_out_write_glue` and `tcn_denoise_glue` still fail there.
-Hold repair after CTS reaches the flow's buffer limit with the worst hold slack at
--25 ps and -82 ps, on flops of the glue that take data from the
-free-running side and from neighbours' ports timed at `clk_i`.
+gated tree. `tcn_out_write_glue` and `tcn_denoise_glue` failed there:
+hold repair after CTS reached the flow's buffer limit with the worst hold
+slack at -25 ps and -82 ps, on flops of the glue that take data from the
+free-running side and from neighbours' ports timed at `clk_i`. In the block
+the flops at both ends of a port are leaves of one balanced clock tree, so
+the constraints now time every data port of a glue part against the clock
+at one of the part's own flops behind the gate, not at the ideal edge of
+`clk_i`. With that, both parts and `tcn_motion_est_glue` pass with hold
+slack above 37 ps at both corners, and no minimum delay was dropped.
 
-17 of the 36 parts have not been laid out: `tcn_ingress_pyramid`, `tcn_merge_weight`, `tcn_dn_filter`, `tcn_merge_drain`, `tcn_fetch_window`, `tcn_me_sched`, `tcn_me_reader`, `tcn_dn_window`, `tcn_out_rect`, `tcn_me_search`, `tcn_job_queue`, `tcn_job_regs`, `tcn_ingress_defect`, `tcn_out_axi_wr`, `tcn_merge_window`, `tcn_merge_glue`, `tcn_dn_store`. At the rate of the runs
+16 of the 36 parts have not been laid out: `tcn_ingress_pyramid`, `tcn_merge_weight`, `tcn_dn_filter`, `tcn_merge_drain`, `tcn_fetch_window`, `tcn_me_reader`, `tcn_dn_window`, `tcn_out_rect`, `tcn_me_search`, `tcn_job_queue`, `tcn_job_regs`, `tcn_ingress_defect`, `tcn_out_axi_wr`, `tcn_merge_window`, `tcn_merge_glue`, `tcn_dn_store`. At the rate of the runs
 above, one run at a time, they need about a day and a half of the
 machine. No layout of the whole block as one exists, and each part is
 timed against the port budget of the constraints, not against its
