@@ -10,7 +10,8 @@ themselves. Case 23 was found by the idle-gap power measurement, cases 24
 and 25 concern the reach of the formal proofs, and case 26 concerns the
 timing constraints of the layout runs. Cases 27 and 29 were found by the
 gate-level simulation, case 28 by the byte count of a scene whose blocks
-move independently, and case 30 by the random job family. Each row gives the
+move independently, case 30 by the random job family, and case 31 by
+the layout runs of the glue parts. Each row gives the
 failing case, its severity, the change made, and the test, proof or run that
 covers it. Where a row's test does not reach the whole case, the row says so.
 
@@ -276,7 +277,7 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        after placement and time its recovery and removal checks at both
        corners.
      - ``make pnr``, whose report gives the reset's recovery and removal
-       slack of each part at both corners. 17 of the 36 parts have been
+       slack of each part at both corners. 20 of the 36 parts have been
        run to the end, and all of them meet them.
    * - 27
      - The fetch window replicated the frame edges with ``coord_t'(y[0])``
@@ -332,6 +333,18 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        then comes one cycle later, so that the registered error is counted
        against the job that is still ingesting.
      - ``random_long_last_line``
+   * - 31
+     - ``tcn_out_write_glue`` and ``tcn_denoise_glue``: hold repair after
+       the clock tree reached the flow's buffer limit at -25 ps and -82 ps.
+       Their inputs were timed at the ideal edge of ``clk_i`` with the
+       130 ps minimum delay, but reach flops that the tree clocks about
+       300 ps later, which in the block sit at both ends of the path.
+     - medium
+     - The constraints time every data port of a glue part against the
+       clock at one of the part's own flops behind the gate. No minimum
+       delay is dropped.
+     - ``make pnr`` of both parts and of ``tcn_motion_est_glue``, which
+       meet hold at both corners
 
 Tone-mapping engine
 -------------------
