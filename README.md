@@ -140,9 +140,13 @@ must finish within 45 minutes on 8 cores and 75 minutes on 2. Given together,
 testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
-module. Its last run on a clean clone, before the tone-mapping engine, took
-29 minutes on 8 cores next to a synthesis and a layout run, and ended with
-91 passed, 0 failed.
+module. Its last run on a clean clone of this code, with both blocks, took
+33 minutes pinned to six cores (beside the two-core run below, a layout run
+and other builds) and ended with 136 passed, 0 failed. A run pinned to two
+cores with `taskset -c 0,1`, on the tree just before the tone-mapping
+engine's last three test additions and the missing-tlast fix, took 70
+minutes: every check passed except `make mutants`, whose rows 42, 53 and 57
+survived the tests of that tree and are killed by the later ones.
 
 ## Measured results
 
@@ -432,14 +436,14 @@ the peak of its largest step.
 | tcn_out_stats | 2,599 | 0 | 360 | 48.9% | 572.2 | 816.7 | 23.9 | 51.4 | 0 | 0.54 | 0:10 | 1.6 |
 | tcn_dn_threshold | 10,280 | 0 | 1,374 | 45.7% | 611.5 | 1,272.7 | 36.2 | 38.7 | 0 | 4.69 | 0:27 | 3.8 |
 | tcn_fetch_axi_rd | 12,587 | 4 | 2,788 | 47.1% | 457.4 | 771.9 | 27.1 | 36.6 | 0 | 3.46 | 1:03 | 4.9 |
-| tcn_ingress_glue | 1,019 | 0 | 125 | 52.7% | 747.2 | 902.2 | 7.3 | 38.7 | 0 | 0.17 | 0:07 | 1.2 |
+| tcn_ingress_glue | 879 | 0 | 115 | 48.4% | 836.5 | 945.9 | 85.5 | 38.6 | 0 | 0.17 | 0:18 | 1.2 |
 | tcn_job_ctrl_glue | 296 | 0 | 27 | 56.8% | 670.0 | 883.7 | 387.1 | 319.4 | 0 | 0.01 | 0:02 | 1.0 |
 | tcn_job_validate | 4,409 | 0 | 518 | 11.2% | 230.3 | 662.3 | 18.0 | 51.7 | 0 | 0.97 | 0:12 | 3.4 |
 | tcn_motion_est_glue | 1,457 | 0 | 201 | 51.0% | 873.4 | 962.1 | 103.9 | 51.2 | 0 | 0.32 | 0:13 | 1.3 |
 | tcn_out_write_glue | 2,984 | 0 | 315 | 20.8% | 569.7 | 819.2 | 83.6 | 37.9 | 0 | 0.34 | 0:39 | 1.8 |
 | tcn_denoise_glue | 8,639 | 0 | 1,048 | 12.6% | 652.3 | 855.1 | 104.1 | 51.6 | 0 | 0.93 | 1:35 | 6.2 |
 | tcn_me_sched | 11,448 | 6 | 3,012 | 48.7% | 251.9 | 1,053.6 | 23.3 | 11.2 | 0 | 3.86 | 2:24 | 4.2 |
-| tcn_tile_fetch_glue | 2,239 | 0 | 307 | 46.4% | 723.1 | 893.7 | 5.5 | 51.5 | 0 | 0.56 | 0:08 | 2.0 |
+| tcn_tile_fetch_glue | 2,192 | 0 | 304 | 45.9% | 843.3 | 950.8 | 104.0 | 51.5 | 0 | 0.56 | 0:24 | 1.6 |
 | tcn_merge_stats | 5,052 | 0 | 690 | 47.4% | 575.1 | 831.9 | 11.7 | 49.2 | 0 | 0.85 | 0:15 | 3.6 |
 | tcn_ingress_pack | 5,997 | 3 | 1,553 | 47.2% | 734.7 | 898.3 | 26.0 | 0.6 | 0 | 6.03 | 0:22 | 3.3 |
 | tcn_out_curve | 8,816 | 4 | 1,999 | 46.6% | 488.4 | 907.1 | 10.6 | 36.1 | 0 | 5.24 | 0:25 | 4.1 |
