@@ -17,11 +17,11 @@ Features not complete
      - ``make pnr`` lays the block out in 36 parts, the submodules of the
        seven units and the own logic of each unit top, because every unit
        is above the 35,000 cells that one run may take on the build
-       machine. 20 parts have been run to the end, and all of them meet
+       machine. 21 parts have been run to the end, and all of them meet
        setup and hold at the WC and BC corners with no DRC violation (worst
        setup slack 91 ps in ``tcn_ingress_stream``, worst hold slack 0.6 ps
        in ``tcn_ingress_pack``). Their figures are in the layout section of
-       the README. 16 parts have not been laid out, which at the rate of the
+       the README. 15 parts have not been laid out, which at the rate of the
        runs so far takes about a day and a half of the machine, and
        ``tcn_job_queue`` (51,726 cells) needs the machine alone. Each part
        is timed against the port budget of the constraints, not against

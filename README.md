@@ -75,9 +75,9 @@ and the last CI run are from the RTL of this release.
 Not met or not run in this release, each with its entry in the known
 issues:
 
-- Layout: the block is laid out in 36 parts, and 20 of them are
+- Layout: the block is laid out in 36 parts, and 21 of them are
   routed and meet setup and hold at both corners with no DRC violation.
-  16 parts have not been laid out, among them `tcn_job_queue`, which needs
+  15 parts have not been laid out, among them `tcn_job_queue`, which needs
   the machine alone. No layout of the whole block as one exists.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.142 of the ideal bytes against at
@@ -177,7 +177,7 @@ bit-exact against the reference model.
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 316 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 20 of 36 parts run to the end (worst setup 91 ps, worst hold 0.6 ps). 16 parts have not been run | `make pnr` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 21 of 36 parts run to the end (worst setup 91 ps, worst hold 0.6 ps). 15 parts have not been run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
 | Idle gap over active dynamic power | <= 10% | 0.47% | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 25.33 mW (0.118 mW in the gap) | `make power` |
@@ -392,7 +392,7 @@ inside them (`tcn_job_queue`, 76,189 to 51,726).
 | tcn_me_sched | tcn_motion_est | 8,789 | 6 | 872 | passed |
 | tcn_me_reader | tcn_motion_est | 35,545 | 16 | 874 | not run |
 | tcn_dn_window | tcn_denoise | 29,819 | 0 | 895 | not run |
-| tcn_out_rect | tcn_out_write | 9,622 | 3 | 915 | not run |
+| tcn_out_rect | tcn_out_write | 9,622 | 3 | 915 | passed |
 | tcn_fetch_axi_rd | tcn_tile_fetch | 11,635 | 4 | 933 | passed |
 | tcn_me_search | tcn_motion_est | 20,710 | 14 | 943 | not run |
 | tcn_job_queue | tcn_job_ctrl | 51,726 | 0 | 993 | over the limit, not run |
@@ -443,6 +443,7 @@ the peak of its largest step.
 | tcn_out_write_glue | 2,984 | 0 | 315 | 20.8% | 569.7 | 819.2 | 83.6 | 37.9 | 0 | 0.34 | 0:39 | 1.8 |
 | tcn_denoise_glue | 8,639 | 0 | 1,048 | 12.6% | 652.3 | 855.1 | 104.1 | 51.6 | 0 | 0.93 | 1:35 | 6.2 |
 | tcn_me_sched | 11,448 | 6 | 3,012 | 48.7% | 251.9 | 1,053.6 | 23.3 | 11.2 | 0 | 3.86 | 2:24 | 4.2 |
+| tcn_out_rect | 10,020 | 3 | 1,655 | 47.1% | 805.6 | 985.0 | 28.2 | 12.2 | 0 | 6.37 | 1:15 | 3.6 |
 | tcn_tile_fetch_glue | 2,192 | 0 | 304 | 45.9% | 843.3 | 950.8 | 104.0 | 51.5 | 0 | 0.56 | 0:24 | 1.6 |
 | tcn_merge_stats | 5,052 | 0 | 690 | 47.4% | 575.1 | 831.9 | 11.7 | 49.2 | 0 | 0.85 | 0:15 | 3.6 |
 | tcn_ingress_pack | 5,997 | 3 | 1,553 | 47.2% | 734.7 | 898.3 | 26.0 | 0.6 | 0 | 6.03 | 0:22 | 3.3 |
@@ -450,10 +451,9 @@ the peak of its largest step.
 
 Every part of the table was laid out from the current RTL except
 `tcn_fetch_sched`, whose row address and row store index have been
-given a reset since its run. `tcn_motion_est_glue`, `tcn_out_write_glue`
-and `tcn_denoise_glue` were laid out with the current constraints, and
-`tcn_ingress_glue`, `tcn_tile_fetch_glue` and `tcn_job_ctrl_glue` with
-the earlier ones, which timed a glue part's ports at the gate output. `tcn_job_ctrl_glue` has no sequential cells, so
+given a reset since its run. The glue parts were laid out with the current constraints, which time a
+glue part's ports at one of its own flops, except `tcn_job_ctrl_glue`,
+which has no flop and is timed at `clk_i`. `tcn_job_ctrl_glue` has no sequential cells, so
 its reset recovery and removal figures do not apply. The first run of
 `tcn_ingress_stream` stopped at pin placement, with 2,838 ports on a die
 sized for 45%, and its second run at 4% passed. The small parts and the
@@ -477,7 +477,7 @@ at one of the part's own flops behind the gate, not at the ideal edge of
 `clk_i`. With that, both parts and `tcn_motion_est_glue` pass with hold
 slack above 37 ps at both corners, and no minimum delay was dropped.
 
-16 of the 36 parts have not been laid out: `tcn_ingress_pyramid`, `tcn_merge_weight`, `tcn_dn_filter`, `tcn_merge_drain`, `tcn_fetch_window`, `tcn_me_reader`, `tcn_dn_window`, `tcn_out_rect`, `tcn_me_search`, `tcn_job_queue`, `tcn_job_regs`, `tcn_ingress_defect`, `tcn_out_axi_wr`, `tcn_merge_window`, `tcn_merge_glue`, `tcn_dn_store`. At the rate of the runs
+15 of the 36 parts have not been laid out: `tcn_ingress_pyramid`, `tcn_merge_weight`, `tcn_dn_filter`, `tcn_merge_drain`, `tcn_fetch_window`, `tcn_me_reader`, `tcn_dn_window`, `tcn_me_search`, `tcn_job_queue`, `tcn_job_regs`, `tcn_ingress_defect`, `tcn_out_axi_wr`, `tcn_merge_window`, `tcn_merge_glue`, `tcn_dn_store`. At the rate of the runs
 above, one run at a time, they need about a day and a half of the
 machine. No layout of the whole block as one exists, and each part is
 timed against the port budget of the constraints, not against its
