@@ -440,7 +440,7 @@ module tcn_fetch_sched
       last_beat_q <= end_beat(pair_hi_q);
       last_beat_pair_q <= end_beat(pair_hi_next_q);
       rows_q <= SLOT_W'(row_hi_q - row_lo_q + 1'b1);
-      row_offset_q <= 29'(HEIGHT_W'(row_lo_q)) * 29'(raw_stride_q);
+      row_offset_q <= 29'(row_lo_q[HEIGHT_W-1:0]) * 29'(raw_stride_q);
     end
     if (state_q == StGeometry4 && window_room) begin
       burst_offset_q      <= read_first;
