@@ -755,25 +755,25 @@ the 9 taps are the pixel and its same-color neighbors at offsets of 0 and
    * - ``M9``
      - sum over the 9 taps of ``v_r`` (signed)
    * - ``d``
-     - ``min(65535, ((|D9| >> 8) * 7282) >> 16)``, the mean absolute difference
+     - ``min(2^20 - 1, ((|D9| >> 4) * 7282) >> 16)``, the mean absolute difference with 4 fraction bits
    * - ``m``
-     - ``min(65535, ((max(M9, 0) >> 8) * 7282) >> 16)``, the reference mean
+     - ``min(2^20 - 1, ((max(M9, 0) >> 4) * 7282) >> 16)``, the reference mean with 4 fraction bits
    * - ``var``
-     - ``max(1, ((A(f, c) * m) >> 8) + B(f, c))``
+     - ``max(1, ((A(f, c) * m) >> 12) + B(f, c))``
    * - ``q``
-     - ``d * d``
+     - ``d * d``, with 8 fraction bits
    * - ``ev``, ``i``
      - ``ev`` is the position of the leading one of ``var``; ``i`` is the 8 bits below it, ``(var << 8 >> ev) & 255``
    * - ``R``
      - ``RECIP[i] = floor(2^25 / (513 + 2 i) + 1/2)``, 16 bits
    * - ``sq``, ``qm``
-     - ``sq = msb(q) - 15`` (signed, -15 to 16); ``qm = q >> sq``, or ``q << -sq`` when ``sq`` is negative, so ``qm`` has its leading one at bit 15
+     - ``sq = msb(q) - 15`` (signed, -15 to 24); ``qm = q >> sq``, or ``q << -sq`` when ``sq`` is negative, so ``qm`` has its leading one at bit 15
    * - ``p1``
      - ``(qm * R) >> 16``
    * - ``p2``
      - ``p1 * K``
    * - ``t``
-     - ``p2 << (sq - ev + 4)``, or ``p2 >> (ev - sq - 4)`` when that exponent is negative
+     - ``p2 << (sq - ev - 4)``, or ``p2 >> (ev - sq + 4)`` when that exponent is negative
    * - ``w``
      - 256 when ``q`` is 0; otherwise ``256 - t`` when ``t < 256``, else 0
 
