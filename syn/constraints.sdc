@@ -6,7 +6,11 @@ set clk_period 2600
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 # interface budget
-set io_max_delay [expr {0.3 * $clk_period}]
+# A path between two parts gets half the period in each, so the driver's output delay and the
+# receiver's input delay add up to one period. The receiver assumes its inputs change no
+# earlier than io_min_delay after the edge, and the driver's negative minimum output delay
+# makes it hold its outputs that long.
+set io_max_delay [expr {0.5 * $clk_period}]
 set io_min_delay [expr {0.05 * $clk_period}]
 
 # A glue part reports the black boxes that take their clock from its own logic, such as the
@@ -73,10 +77,10 @@ foreach port [all_outputs] {
   }
   if { $reference eq {} } {
     set_output_delay -max $io_max_delay -clock $clk_name $port
-    set_output_delay -min $io_min_delay -clock $clk_name $port
+    set_output_delay -min [expr {-$io_min_delay}] -clock $clk_name $port
   } else {
     set_output_delay -max $io_max_delay -clock $clk_name -reference_pin $reference $port
-    set_output_delay -min $io_min_delay -clock $clk_name -reference_pin $reference $port
+    set_output_delay -min [expr {-$io_min_delay}] -clock $clk_name -reference_pin $reference $port
   }
 }
 
