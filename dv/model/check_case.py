@@ -50,15 +50,12 @@ class Checker:
         self.meta = json.loads((self.outdir / "case_meta.json").read_text())
         self.arrays = np.load(self.outdir / self.meta["arrays"])
         self.results = {}
-        self.passed = 0
-        self.failed = 0
+        self.figures = []
 
-    def report(self, figure, value, limit, ok):
-        print(f"{figure:36s} {value:>14} limit {limit:<14} {'PASS' if ok else 'FAIL'}")
-        if ok:
-            self.passed += 1
-        else:
-            self.failed += 1
+    def report(self, name, value, limit, ok):
+        print(f"{name:40s} {value:>14} limit {limit:<14} {'PASS' if ok else 'FAIL'}")
+        self.figures.append({"name": name, "value": str(value), "limit": str(limit),
+                             "pass": bool(ok)})
 
     def output(self, n):
         # the model image stands in where the testbench dumped none
@@ -71,7 +68,7 @@ class Checker:
     def check_status(self):
         path = self.outdir / "results.txt"
         if not path.exists():
-            self.report("results.txt", "missing", "present", False)
+            self.report("results_file", "missing", "present", False)
             return
         self.results = read_results(path)
         self.report("status", self.results.get("status", "none"), "PASS",
@@ -87,7 +84,7 @@ class Checker:
             job = self.meta["jobs"][n]
             image = read_output(path, job["width"], job["height"])
             differ = int(np.count_nonzero(image != self.arrays[f"out_{n}"]))
-            self.report(f"job {n} output pixels differing", differ, "0", differ == 0)
+            self.report(f"job{n}.pixels_differing", differ, "0", differ == 0)
 
     def check_throughput(self, spec):
         n = spec.get("job", 0)
@@ -95,30 +92,30 @@ class Checker:
         start = self.results.get(f"merge_start_{n}")
         done = self.results.get(f"merge_done_{n}")
         if start is None or done is None or done <= start:
-            self.report(f"job {n} merge input pixels per cycle", "unmeasured", spec["min"], False)
+            self.report(f"job{n}.merge_rate", "unmeasured", spec["min"], False)
             return
         pixels = job["frames"] * job["width"] * job["height"]
         rate = pixels / (done - start)
-        self.report(f"job {n} merge input pixels per cycle", f"{rate:.3f}", f">= {spec['min']}",
+        self.report(f"job{n}.merge_rate", f"{rate:.3f}", f">= {spec['min']}",
                     rate >= spec["min"])
 
     def check_axi_bytes(self, spec):
         ideal = sum(job["ideal_bytes"] for job in self.meta["jobs"])
         if "rd_bytes" not in self.results or "wr_bytes" not in self.results:
-            self.report("AXI bytes over ideal", "unmeasured", spec["max_ratio"], False)
+            self.report("axi_byte_ratio", "unmeasured", spec["max_ratio"], False)
             return
         ratio = (self.results["rd_bytes"] + self.results["wr_bytes"]) / ideal
-        self.report("AXI bytes over ideal", f"{ratio:.4f}", f"<= {spec['max_ratio']}",
+        self.report("axi_byte_ratio", f"{ratio:.4f}", f"<= {spec['max_ratio']}",
                     ratio <= spec["max_ratio"])
 
     def check_float_bound(self, spec):
         n = spec.get("job", 0)
         image, source = self.output(n)
         figures = error_figures(image, self.arrays[f"float_{n}"])
-        self.report(f"job {n} {source} within 1 LSB of float", f"{figures['within_1']:.5f}",
+        self.report(f"job{n}.{source}_within_1_lsb", f"{figures['within_1']:.5f}",
                     f">= {spec.get('within_1', 0.999)}",
                     figures["within_1"] >= spec.get("within_1", 0.999))
-        self.report(f"job {n} {source} max error vs float", f"{figures['max']:.3f}",
+        self.report(f"job{n}.{source}_max_error", f"{figures['max']:.3f}",
                     f"<= {spec.get('max_lsb', 4)}", figures["max"] <= spec.get("max_lsb", 4))
 
     def check_psnr(self, spec):
@@ -128,7 +125,7 @@ class Checker:
         merged = self.arrays[f"out_{n}"]
         alone = reference_only(self.arrays[f"ref_stored_{n}"], job["pedestal"], job["ref_gain"])
         gain = psnr(merged, truth) - psnr(alone, truth)
-        self.report(f"job {n} PSNR gain over reference (dB)", f"{gain:.3f}",
+        self.report(f"job{n}.psnr_gain_db", f"{gain:.3f}",
                     f">= {spec['min_db']}", gain >= spec["min_db"])
 
     def expected_reference(self, n):
@@ -141,42 +138,42 @@ class Checker:
         expected = self.expected_reference(n)
         for x0, y0, x1, y1 in spec["rects"]:
             differ = int(np.count_nonzero(image[y0:y1, x0:x1] != expected[y0:y1, x0:x1]))
-            self.report(f"job {n} {source} rect {x0},{y0},{x1},{y1} != reference", differ, "0",
+            self.report(f"job{n}.{source}_rect_{x0}_{y0}_{x1}_{y1}_differing", differ, "0",
                         differ == 0)
 
     def check_static_input(self, spec):
         for n in spec.get("jobs", [spec.get("job", 0)]):
             image, source = self.output(n)
             differ = int(np.count_nonzero(image != self.expected_reference(n)))
-            self.report(f"job {n} {source} pixels != input", differ, "0", differ == 0)
+            self.report(f"job{n}.{source}_pixels_not_input", differ, "0", differ == 0)
 
     def check_halts(self, specs):
         for n, spec in enumerate(specs):
-            name = f"halt {n}"
+            name = f"halt{n}"
             if f"halt_{n}_irq" not in self.results:
-                self.report(f"{name} finished", "no", "yes", False)
+                self.report(f"{name}.finished", "no", "yes", False)
                 continue
             cause = self.results.get(f"halt_{n}_cause")
-            self.report(f"{name} cause", cause, spec["cause"], cause == spec["cause"])
+            self.report(f"{name}.cause", cause, spec["cause"], cause == spec["cause"])
             late = self.results.get(f"halt_{n}_late_requests", -1)
-            self.report(f"{name} AR and AW issued after it", late, "0", late == 0)
+            self.report(f"{name}.late_requests", late, "0", late == 0)
             strobes = self.results.get(f"halt_{n}_late_strobes", -1)
-            self.report(f"{name} W beats with strobes after it", strobes, "0", strobes == 0)
+            self.report(f"{name}.late_strobes", strobes, "0", strobes == 0)
             drain = self.results[f"halt_{n}_drain"]
-            self.report(f"{name} cycles after last traffic", drain, f"<= {DRAIN_BOUND}",
+            self.report(f"{name}.drain_cycles", drain, f"<= {DRAIN_BOUND}",
                         drain <= DRAIN_BOUND)
             for key, figure in (("min_reads", "reads"), ("min_writes", "writes"),
                                 ("min_owed_beats", "owed_beats")):
                 if key in spec:
                     value = self.results.get(f"halt_{n}_{figure}", -1)
-                    self.report(f"{name} {figure.replace('_', ' ')} outstanding", value,
+                    self.report(f"{name}.{figure}", value,
                                 f">= {spec[key]}", value >= spec[key])
             if "merging" in spec:
                 value = self.results.get(f"halt_{n}_merging", -1)
-                self.report(f"{name} while a merge runs", value, int(spec["merging"]),
+                self.report(f"{name}.merging", value, int(spec["merging"]),
                             value == int(spec["merging"]))
         extra = sum(1 for key in self.results if key.endswith("_cause")) - len(specs)
-        self.report("halts not described by the case", extra, "0", extra == 0)
+        self.report("halts.undescribed", extra, "0", extra == 0)
 
     def check_resets(self, specs):
         for n, spec in enumerate(specs):
@@ -184,24 +181,24 @@ class Checker:
                                 ("min_owed_beats", "owed_beats")):
                 if key in spec:
                     value = self.results.get(f"reset_{n}_{figure}", -1)
-                    self.report(f"reset {n} {figure.replace('_', ' ')} outstanding", value,
+                    self.report(f"reset{n}.{figure}", value,
                                 f">= {spec[key]}", value >= spec[key])
             if "min_stream_beats" in spec:
                 value = self.results.get(f"reset_{n}_stream_beats", -1)
-                self.report(f"reset {n} stream beats still to send", value,
+                self.report(f"reset{n}.stream_beats", value,
                             f">= {spec['min_stream_beats']}", value >= spec["min_stream_beats"])
             if "merging" in spec:
                 value = self.results.get(f"reset_{n}_merging", -1)
-                self.report(f"reset {n} while a merge runs", value, int(spec["merging"]),
+                self.report(f"reset{n}.merging", value, int(spec["merging"]),
                             value == int(spec["merging"]))
 
     def check_on_start(self, spec):
         waits = [value for key, value in self.results.items()
                  if key.startswith("on_start_") and key.endswith("_wait")]
-        self.report("streams held for an ingest start", len(waits), f">= {spec.get('count', 1)}",
+        self.report("on_start.streams", len(waits), f">= {spec.get('count', 1)}",
                     len(waits) >= spec.get("count", 1))
         for n, wait in enumerate(waits):
-            self.report(f"stream {n} edges to its first beat", wait,
+            self.report(f"stream{n}.on_start_wait", wait,
                         f"<= {spec['max_wait']}", wait <= spec["max_wait"])
 
     def check_denoise(self, spec):
@@ -209,11 +206,11 @@ class Checker:
             image, source = self.output(n)
             change = np.abs(image - self.arrays[f"merged_{n}"])
             if "max_change" in spec:
-                self.report(f"job {n} {source} max change by the denoiser", int(change.max()),
+                self.report(f"job{n}.{source}_denoise_max_change", int(change.max()),
                             f"<= {spec['max_change']}", change.max() <= spec["max_change"])
             if "min_changed" in spec:
                 changed = float(np.count_nonzero(change) / change.size)
-                self.report(f"job {n} {source} fraction changed by the denoiser",
+                self.report(f"job{n}.{source}_denoise_changed",
                             f"{changed:.4f}", f">= {spec['min_changed']}",
                             changed >= spec["min_changed"])
 
@@ -221,7 +218,7 @@ class Checker:
         # the records are the model's, and the memory compare holds the design's to them
         for n in spec.get("jobs", [spec.get("job", 0)]):
             if f"vec_truth_{n}" not in self.arrays.files:
-                self.report(f"job {n} vector truth", "missing", "present", False)
+                self.report(f"job{n}.vector_truth", "missing", "present", False)
                 continue
             records = self.arrays[f"records_{n}"]
             truth = self.arrays[f"vec_truth_{n}"]
@@ -232,17 +229,17 @@ class Checker:
                 differ = (found != truth[slot]).any(axis=2) & mask[slot]
                 compared += int(mask[slot].sum())
                 wrong += int(differ.sum())
-            self.report(f"job {n} textured tiles with vectors", compared,
+            self.report(f"job{n}.vector_tiles", compared,
                         f">= {spec.get('min_tiles', 1)}", compared >= spec.get("min_tiles", 1))
-            self.report(f"job {n} vectors != scene motion", wrong, "0", wrong == 0)
+            self.report(f"job{n}.wrong_vectors", wrong, "0", wrong == 0)
             missing = sum(1 for slot, k, j in spec.get("tiles", []) if not mask[slot, k, j])
             if "tiles" in spec:
-                self.report(f"job {n} named tiles not compared", missing, "0", missing == 0)
+                self.report(f"job{n}.named_tiles_missing", missing, "0", missing == 0)
 
             # tiles the truth rule leaves out, such as those at the ceiling, against the case's motion
             for slot, k, j, dx, dy in spec.get("expected", []):
                 found = record_vectors(records, slot).reshape(truth[slot].shape)[k, j]
-                self.report(f"job {n} slot {slot} tile {k},{j} vector", f"{found[0]},{found[1]}",
+                self.report(f"job{n}.slot{slot}_tile_{k}_{j}_vector", f"{found[0]},{found[1]}",
                             f"== {dx},{dy}", (int(found[0]), int(found[1])) == (dx, dy))
 
     def run(self):
@@ -281,9 +278,16 @@ class Checker:
                 if not self.model_only:
                     self.check_on_start(spec)
             else:
-                self.report(f"unknown check {name}", "-", "-", False)
-        print(f"{self.passed} passed, {self.failed} failed")
-        return self.failed == 0
+                self.report(f"unknown_check.{name}", "-", "-", False)
+        failed = sum(1 for figure in self.figures if not figure["pass"])
+        print(f"{len(self.figures) - failed} passed, {failed} failed")
+
+        # written last, so that its presence means the checker ran to the end
+        path = self.outdir / "figures.json"
+        partial = path.with_suffix(".tmp")
+        partial.write_text(json.dumps(self.figures, indent=1) + "\n")
+        partial.replace(path)
+        return failed == 0
 
 
 def main():
