@@ -88,6 +88,7 @@ build-ltm-top:
 
 model-test:
 	$(PYTHON) dv/model/test_model.py
+	$(PYTHON) scripts/test_run_tests.py
 
 # With coverage among the goals, the suite runs once from the coverage builds
 # and serves both, so make test only reports its results.

@@ -13,20 +13,21 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-KNOWN = [os.path.join(ROOT, "dv", "tests", "known_failures.txt"),
-         os.path.join(ROOT, "dv", "ltm", "tests", "known_failures.txt")]
+KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
 BLOCKS = ["hdr", "ltm"]
 BUILD_TIMEOUT = 1800
 
 
 class Test:
-    def __init__(self, name, command, timeout, after=None, status=None, weight=0):
+    def __init__(self, name, command, timeout, after=None, status=None, weight=0, figures=None):
         self.name = name
         self.command = command
         self.timeout = timeout
         self.after = after
         self.status = status
         self.weight = weight
+        self.figures = figures
 
 
 # pixels a case simulates, to start the longest cases first
@@ -47,17 +48,112 @@ def case_weight(path):
         return 0
 
 
-def known_failures():
+# The testbench's own verdict never reaches the checker's figures, because the
+# checker only runs after a passing simulation. Entries naming it are refused all the same.
+UNEXCUSED = {"results_file", "status", "mismatches"}
+
+
+class Entry:
+    def __init__(self, figure, value, reason):
+        self.figure = figure
+        self.value = value
+        self.reason = reason
+
+
+def parse_known(lines, where="known failures", cases=CASES):
     known = {}
-    for path in KNOWN:
-        if not os.path.exists(path):
+    for number, line in enumerate(lines, 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
             continue
-        for line in open(path):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+        fields = line.split(None, 3)
+        if len(fields) < 4:
+            raise ValueError(f"{where}:{number}: expected a test, a figure, its value and a reason")
+        name, figure, value, reason = fields
+        group, _, case = name.partition("/")
+        if group != "top" or not os.path.exists(os.path.join(cases, case + ".json")):
+            raise ValueError(f"{where}:{number}: {name} is not a merge case")
+        if figure in UNEXCUSED:
+            raise ValueError(f"{where}:{number}: {figure} is the testbench's own verdict")
+        if figure in known.setdefault(name, {}):
+            raise ValueError(f"{where}:{number}: {name} lists {figure} twice")
+        known[name][figure] = Entry(figure, value, reason)
     return known
+
+
+def known_failures():
+    if not os.path.exists(KNOWN):
+        return {}
+    return parse_known(open(KNOWN).read().splitlines(), os.path.relpath(KNOWN, ROOT))
+
+
+def read_figures(path):
+    try:
+        return json.load(open(path))
+    except (OSError, ValueError):
+        return None
+
+
+def same_value(measured, listed):
+    try:
+        return float(measured) == float(listed)
+    except ValueError:
+        return measured == listed
+
+
+# True when the measured value lies nearer the limit than the listed one, None
+# when the figure has no order, such as a vector
+def better(measured, listed, limit):
+    operator, _, bound = limit.rpartition(" ")
+    try:
+        measured, listed, bound = float(measured), float(listed), float(bound)
+    except ValueError:
+        return None
+    if operator == "<=":
+        return measured < listed
+    if operator == ">=":
+        return measured > listed
+    return abs(measured - bound) < abs(listed - bound)
+
+
+# A listed case is known only when the checker ran to its end with exit code 1
+# and every failing figure is a listed one at exactly its listed value. Any
+# other value, better or worse, fails the case, so that the list stays true.
+def verdict(code, figures, entries):
+    if not entries:
+        return ("PASS" if code == 0 else "FAIL"), []
+    if figures is None:
+        return "FAIL", ["no figures recorded: the simulation or the checker stopped first"]
+
+    notes = []
+    stale = False
+    for entry in entries.values():
+        measured = [f for f in figures if f["name"] == entry.figure]
+        if not measured:
+            notes.append(f"{entry.figure} not measured by this case, remove the entry")
+            stale = True
+            continue
+        for figure in measured:
+            if figure["pass"]:
+                notes.append(f"{entry.figure} {figure['value']} passes its limit "
+                             f"{figure['limit']} now, remove the entry")
+                stale = True
+            elif not same_value(figure["value"], entry.value):
+                direction = {True: "better", False: "worse", None: "other"}[
+                    better(figure["value"], entry.value, figure["limit"])]
+                notes.append(f"{entry.figure} {figure['value']} is {direction} than the "
+                             f"listed {entry.value}, update the entry")
+                stale = True
+            else:
+                notes.append(f"{entry.figure} {figure['value']} as listed: {entry.reason}")
+    others = [f for f in figures if not f["pass"] and f["name"] not in entries]
+    for figure in others:
+        notes.append(f"{figure['name']} {figure['value']} fails its limit {figure['limit']}")
+    if stale or others or code != 1:
+        if code not in (0, 1):
+            notes.append(f"exit code {code}")
+        return "FAIL", notes
+    return "KNOWN", notes
 
 
 # The command runs in its own process group, so that a time-out also stops the
@@ -108,6 +204,7 @@ def unit_tests(args):
         tests.append(Test("model/self_test", "python3 dv/model/test_model.py", 600))
     if os.path.exists(os.path.join(ROOT, "dv", "model", "tcn_align.py")):
         tests.append(Test("model/align_self_test", "python3 dv/model/tcn_align.py", 600))
+    tests.append(Test("harness/self_test", "python3 scripts/test_run_tests.py", 300))
     return tests
 
 
@@ -143,7 +240,7 @@ def top_tests(args):
                    f"python3 dv/model/check_case.py {out}")
         status = os.path.join(args.coverage, "runs", f"top_{name}") if args.coverage else None
         tests.append(Test(f"top/{name}", command, 1800, after=build, status=status,
-                          weight=case_weight(case)))
+                          weight=case_weight(case), figures=os.path.join(out, "figures.json")))
     return tests
 
 
@@ -162,25 +259,30 @@ def ltm_top_tests(args):
     return tests
 
 
-def print_result(name, code, seconds, cpu, log, known):
-    state = "PASS" if code == 0 else ("KNOWN" if name in known else "FAIL")
+# A result is kept as code, seconds, processor seconds, log, state and notes.
+def print_result(name, result):
+    code, seconds, cpu, log, state, notes = result
     print(f"{state:5} {name} ({seconds:.0f} s, {cpu:.0f} s cpu)", flush=True)
+    for note in notes:
+        print(f"    {note}", flush=True)
     if state == "FAIL":
         tail = open(log).read().splitlines()[-15:] if os.path.exists(log) else ["no log"]
         print("\n".join("    " + line for line in tail), flush=True)
 
 
 # A build counts through the cases behind it, which fail unrun when it fails.
-def summarize(results, known):
+def summarize(results):
     cpu = sum(r[2] for r in results.values()) / 60
     results = {n: r for n, r in results.items() if not n.endswith("/build")}
-    passed = sum(1 for r in results.values() if r[0] == 0)
-    known_failed = [n for n, r in results.items() if r[0] != 0 and n in known]
-    failed = [n for n, r in results.items() if r[0] != 0 and n not in known]
-    for name in sorted(known_failed):
-        print(f"known failure: {name}: {known[name]}")
+    passed = [n for n, r in results.items() if r[4] == "PASS"]
+    known = [n for n, r in results.items() if r[4] == "KNOWN"]
+    failed = [n for n, r in results.items() if r[4] not in ("PASS", "KNOWN")]
+    for name in sorted(known):
+        for note in results[name][5]:
+            print(f"known failure: {name}: {note}")
     print(f"processor time {cpu:.1f} min, builds included")
-    print(f"{passed} passed, {len(failed)} failed")
+    print(f"{len(known)} known, counted neither as passed nor as failed")
+    print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
@@ -192,21 +294,26 @@ def run_all(tests, args, known):
     done = threading.Condition(lock)
     pending = [0]
 
-    def finish(test, code, seconds, cpu, log):
+    def finish(test, code, seconds, cpu, log, figures=None):
+        state, notes = verdict(code, figures, known.get(test.name, {}))
         if test.status:
             os.makedirs(os.path.dirname(test.status), exist_ok=True)
-            open(test.status, "w").write("PASS\n" if code == 0 else "FAIL\n")
+            open(test.status, "w").write(state + "\n")
         with lock:
-            results[test.name] = (code, seconds, cpu, log)
-            print_result(test.name, code, seconds, cpu, log, known)
+            results[test.name] = (code, seconds, cpu, log, state, notes)
+            print_result(test.name, results[test.name])
 
     def log_path(test):
         return os.path.join(args.build, "logs", test.name.replace("/", "_") + ".log")
 
     def execute(test):
         try:
+            # a stale file would otherwise vouch for a run that never reached the checker
+            if test.figures and os.path.exists(test.figures):
+                os.remove(test.figures)
             code, seconds, cpu = run(test.command, log_path(test), test.timeout)
-            finish(test, code, seconds, cpu, log_path(test))
+            figures = read_figures(test.figures) if test.figures else None
+            finish(test, code, seconds, cpu, log_path(test), figures)
             for waiting in sorted([t for t in tests if t.after is test], key=lambda t: -t.weight):
                 if code == 0:
                     submit(waiting)
@@ -259,7 +366,12 @@ def main():
     args.build = os.path.abspath(args.build)
     if args.coverage:
         args.coverage = os.path.abspath(args.coverage)
-    known = known_failures()
+    try:
+        known = known_failures()
+    except ValueError as error:
+        print(error)
+        print("0 passed, 1 failed")
+        return 1
 
     if args.report:
         if not os.path.exists(args.report):
@@ -268,8 +380,8 @@ def main():
             return 1
         results = json.load(open(args.report))
         for name in sorted(results):
-            print_result(name, *results[name], known)
-        return summarize(results, known)
+            print_result(name, results[name])
+        return summarize(results)
 
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
     blocks = [args.block] if args.block else BLOCKS
@@ -300,11 +412,12 @@ def main():
     results = run_all(tests, args, known)
     if len(results) != len(tests):
         print(f"{len(tests) - len(results)} tests did not report")
-        results.update({t.name: (1, 0.0, 0.0, "") for t in tests if t.name not in results})
+        results.update({t.name: (1, 0.0, 0.0, "", "FAIL", ["no result"])
+                        for t in tests if t.name not in results})
     if args.record:
         json.dump(results, open(args.record, "w"), indent=1, sort_keys=True)
         return 0
-    return summarize(results, known)
+    return summarize(results)
 
 
 if __name__ == "__main__":
