@@ -777,8 +777,9 @@ the 9 taps are the pixel and its same-color neighbors at offsets of 0 and
    * - ``w``
      - 256 when ``q`` is 0; otherwise ``256 - t`` when ``t < 256``, else 0
 
-``t`` approximates ``256 * K * d^2 / var`` and ``w`` is the weight in Q0.8,
-so ``w`` lies in 0 to 256. The clip rules then apply:
+``t`` approximates ``256 * (K / 16) * d^2 / var``, with ``d`` and ``var`` in
+pixel units, and truncates it, so ``w`` is the weight in Q0.8 rounded up and
+lies in 0 to 256. The clip rules then apply:
 
 * the reference weight is 256, or 0 where the reference is clipped;
 * an alternate that is clipped gets weight 0;
