@@ -49,15 +49,12 @@ proc leaf_pins { gated_boxes } {
   return [lsort $gated]
 }
 
-# In the block the flops at both ends of a port are leaves of one balanced clock tree, behind a
-# clock gate or delayed to match one. A glue part contains its unit's gate and a tree below it,
-# so its data ports are timed against the clock at one of its own flops. Timed at the ideal edge
-# of clk_i, inputs met flops clocked about 300 ps later with only the 130 ps minimum delay, and
-# hold repair after CTS ran into its buffer limit.
-set reference {}
-if { [dict size $gated_boxes] > 0 } {
-  set reference [lindex [leaf_pins $gated_boxes] 0]
-}
+# In the block the flops at both ends of a port are leaves of one balanced clock tree, so every
+# part times its data ports against the clock at one of its own flops, behind the unit's gate
+# in a glue part. Timed at the ideal edge of clk_i, a part's inputs gained its own clock
+# latency after CTS (about 300 ps behind a gate) and its outputs lost it, so the two sides of a
+# port no longer added up to one period. A part without flops is timed at clk_i.
+set reference [lindex [leaf_pins $gated_boxes] 0]
 
 foreach port [all_inputs -no_clocks] {
   if { $reference eq {} } {
