@@ -240,11 +240,11 @@ Control and status
    * - 0x008
      - ``CTRL``
      - WO
-     - bit 0 ``PUSH``: validate the staged descriptor and queue it; bit 1 ``ABORT``: halt the engine
+     - bit 0 ``PUSH``: validate the staged descriptor and queue it; bit 1 ``ABORT``: halt the engine. Reads as zero.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 2:0 ``QUEUE_COUNT`` (0 to 4); 4 ``INGEST_BUSY``; 5 ``MERGE_BUSY``; 6 ``HALTED``; 7 ``DRAINING``
+     - 2:0 ``QUEUE_COUNT`` (0 to 4); 4 ``INGEST_BUSY``, the ingest stage holds a job, from its start until the last beat of its last frame is accepted; 5 ``MERGE_BUSY``, the merge stage holds a job, from its start until the job completes; 6 ``HALTED``; 7 ``DRAINING``. A halt clears ``INGEST_BUSY`` and ``MERGE_BUSY``.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -280,7 +280,7 @@ Control and status
    * - 0x030
      - ``ERR_INFO``
      - RO
-     - first captured error: 0 ``VALID``; 1 ``WRITE`` (B channel); 3:2 ``RESP``; 5:4 ``TAG``; 10:8 ``CLIENT``; 31:16 ``JOB_ID``
+     - first captured error: 0 ``VALID``; 1 ``WRITE`` (B channel); 3:2 ``RESP``; 5:4 ``TAG``, the queue entry that held the failing job; 10:8 ``CLIENT``; 31:16 ``JOB_ID``
    * - 0x034
      - ``ERR_ADDR_LO``
      - RO
@@ -292,7 +292,7 @@ Control and status
    * - 0x03C
      - ``PROTO_ERRORS``
      - RO
-     - count of responses with an ID that was not outstanding, wraps
+     - count of responses with an ID that was not outstanding, counted once per R beat and once per B response, wraps
    * - 0x040
      - ``LAST_INGESTED``
      - RO
@@ -302,9 +302,8 @@ Control and status
      - RO
      - count of frames that had a frame error, wraps
 
-``ERR_INFO`` and the error address are cleared when ``IRQ_STATUS.AXI_ERROR``
-is cleared. Client codes are 0 ingress, 1 output, 2 statistics, 3 tile
-window, 4 estimator.
+Client codes are 0 ingress, 1 output, 2 statistics, 3 tile window, 4
+estimator.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -345,6 +344,8 @@ Interrupt causes
      - a frame was dropped at the stream input
 
 A cause that is raised in the same cycle as a write clearing it stays set.
+``irq_o`` is registered and rises in the second cycle after the cycle in
+which its cause is raised.
 
 Descriptor staging
 ~~~~~~~~~~~~~~~~~~
@@ -540,11 +541,14 @@ Each job passes through two stages in order.
 Ingest
    The ingest stage takes the oldest job that has not been ingested, loads its
    settings into the ingest shadow registers, and receives the job's frames
-   from the stream. The stage is free for the next job as soon as the last
-   beat of the job's last frame is accepted. Rows of the finished job that are
-   still in the block's line buffers are written with that job's own
-   settings. The job's ingest is complete when every write of its frames has
-   its response; ``INGEST_DONE`` is then raised and ``LAST_INGESTED`` updated.
+   from the stream. A job pushed while the stage is idle takes starts of
+   frame from the second cycle after the cycle in which its push completes,
+   and a start of frame accepted earlier is dropped. The stage is free for
+   the next job as soon as the last beat of the job's last frame is
+   accepted. Rows of the finished job that are still in the block's line
+   buffers are written with that job's own settings. The job's ingest is
+   complete when every write of its frames has its response; ``INGEST_DONE``
+   is then raised and ``LAST_INGESTED`` updated.
 
 Merge
    The merge stage takes the oldest job once its ingest is complete and the
@@ -584,8 +588,9 @@ A start of frame that arrives while no job is ingesting drops that frame.
 Stream faults
 ~~~~~~~~~~~~~
 
-A fault sets the job's frame-error flag, counts in ``FRAME_ERRORS`` and raises
-``FRAME_ERROR``. Missing pixels are supplied as raw value 0, at two pixels per
+The first fault of a frame sets the job's frame-error flag, counts the frame
+in ``FRAME_ERRORS`` and raises ``FRAME_ERROR``. Later faults of the same frame
+add nothing. Missing pixels are supplied as raw value 0, at two pixels per
 cycle with ``s_axis_tready_o`` low. The job continues and completes.
 
 .. list-table::
@@ -612,11 +617,11 @@ A late line is a fault whatever follows it. The last line of a frame without
 ``tlast`` therefore counts for its own frame, also when the next beat starts a
 frame.
 
-The timeout counts cycles since the frame's last accepted beat, only while a
-frame has started and not all its lines have arrived. It covers a sensor that
-stops in the last frame of a burst, which no start of frame would end. Lines
-beyond ``HEIGHT`` in a job's last frame cannot be told from data with no job
-and are discarded without a fault.
+The timeout counts the cycles with ``s_axis_tready_o`` high since the frame's
+last accepted beat, only while a frame has started and not all its lines have
+arrived. It covers a sensor that stops in the last frame of a burst, which no
+start of frame would end. Lines beyond ``HEIGHT`` in a job's last frame cannot
+be told from data with no job and are discarded without a fault.
 
 The start-of-frame beat that ends a short frame, or that arrives inside a
 line, is accepted in the cycle it is offered and kept inside the block while
@@ -892,7 +897,7 @@ zero.
    * - 0
      - 15:0 number of tile pixels where the reference is clipped; 23:16 tile column; 31:24 tile row
    * - 1 to 7
-     - slot ``word - 1``: 7:0 ``dx / 2`` and 15:8 ``dy / 2`` (signed); 24:16 mean weight ``floor(sum of w / pixels in the tile)``
+     - slot ``word - 1``: 7:0 ``dx`` and 15:8 ``dy`` (signed, half raw pixels); 24:16 mean weight ``floor(sum of w / pixels in the tile)``, with ``w`` after the clip rules, as in ``S`` and ``W``
 
 Output order
 ~~~~~~~~~~~~
@@ -1089,6 +1094,12 @@ cause is raised at most 64 cycles after the last outstanding response
 arrives, or after the last owed W beat is accepted, whichever is later. An
 abort written while a halt is in progress is ignored.
 
+An error response during a halt is counted in ``AXI_ERRORS`` and captured
+when nothing is captured yet, but raises no cause of its own, so a halt
+started by an abort raises ``ABORTED`` only. Writing 1 to
+``IRQ_STATUS.AXI_ERROR`` clears ``ERR_INFO`` and the error address whether
+the bit is set or not.
+
 A response whose ID is not outstanding is accepted, discarded, counted in
 ``PROTO_ERRORS`` and raises ``PROTOCOL_ERROR``. It does not halt the engine.
 
@@ -1115,6 +1126,12 @@ Where requests meet
      - the merge starts only after every ingest write has its response
    * - ``ABORT`` during a halt
      - ignored
+   * - An SLVERR or DECERR on the last B response of a job
+     - the job is dropped without ``JOB_DONE``, and ``AXI_ERROR`` is raised
+   * - ``ABORT`` whose access cycle comes before the third cycle after the running job's last write response
+     - the halt wins. The job is dropped without ``JOB_DONE`` and ``ABORTED`` is raised. A job whose last response came three or more cycles before the access cycle completes first.
+   * - ``PUSH`` and ``ABORT`` in one write of ``CTRL``
+     - the push is validated first. When it is accepted, the abort then halts the engine and empties the queue, the pushed job included. When it is refused, the write changes nothing else and no halt starts.
    * - A staging register written while jobs run
      - only the staging copy changes; queued and running jobs keep theirs
    * - A write to a curve bank used by a queued or running job
