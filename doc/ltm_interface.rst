@@ -168,7 +168,7 @@ Control and status
    * - 0x008
      - ``CTRL``
      - WO
-     - 0 ``PUSH``: validate the staged descriptor and queue it; 1 ``ABORT``: halt the engine
+     - 0 ``PUSH``: validate the staged descriptor and queue it; 1 ``ABORT``: halt the engine. Reads as zero.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -246,7 +246,9 @@ Interrupt causes
      - ``PROTOCOL_ERROR``
      - a response arrived for an ID that was not outstanding
 
-A cause raised in the same cycle as a write clearing it stays set.
+A cause raised in the same cycle as a write clearing it stays set. ``irq_o``
+is registered and rises in the second cycle after the cycle in which its
+cause is raised.
 
 Descriptor staging
 ~~~~~~~~~~~~~~~~~~
@@ -428,7 +430,8 @@ A job runs as a sequence of passes. ``SEQ`` chooses one of two sequences.
 
 A pass starts only when every write of the previous pass, or of the previous
 level of the reconstruction pass, has its B response. A job completes, and
-raises ``JOB_DONE``, when the last write of its last pass has its response.
+raises ``JOB_DONE``, in the second cycle after the B response of the last
+write of its last pass.
 Because every read of the input gain plane comes before the reconstruction
 pass, ``GAIN_IN_BASE`` and ``GAIN_OUT_BASE`` can name one buffer. A fused job
 applies the gain computed from an earlier frame, which is how video tone
