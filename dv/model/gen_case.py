@@ -856,7 +856,8 @@ class CaseBuilder:
         cols, rows = model.tile_grid(desc)
         stats = 32 * cols * rows if desc.stats else 0
         pixel_bytes = 2 if desc.curve else 4
-        return 2 * raw + 2 * levels + pixel_bytes * desc.width * desc.height + stats
+        level_reads = levels if desc.align else 0
+        return 2 * raw + levels + level_reads + pixel_bytes * desc.width * desc.height + stats
 
     def metadata(self):
         arrays = {}

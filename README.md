@@ -151,7 +151,10 @@ survived the tests of that tree and are killed by the later ones.
 ## Measured results
 
 Figures of the first group come from the top-level cases run by `make test`,
-bit-exact against the reference model.
+bit-exact against the reference model. The ideal of the AXI byte figures
+counts each frame's raw rows written once and read once at 3 bytes per two
+pixels, the pyramid levels written once and, with `ALIGN`, read once at 2
+bytes per pixel, and the output and statistics written once.
 
 | Figure | Target | Measured | Case |
 |---|---|---|---|
