@@ -337,7 +337,11 @@ descriptor is copied into the queue, and ``PUSH_RESULT`` reads 0. Every check
 and the queue write take effect in the last wait state, the cycle before
 ``pready``, so a halt that starts during the wait states refuses the push
 with code 1, and a job that completes before that cycle frees its entry for
-the push. A refused
+the push. A halt caused by an error response starts in the cycle after an R
+beat with the error is accepted, and in the second cycle after such a B
+response is accepted. An error response accepted in the last wait state, or a
+B response one cycle earlier, therefore does not refuse the push, and the
+halt then drops the pushed job. A refused
 one queues nothing, answers with PSLVERR, writes its code to ``PUSH_RESULT``
 and raises ``PUSH_REFUSED``. When several checks fail, the lowest code is
 reported.
