@@ -440,7 +440,9 @@ module tcn_fetch_sched
       last_beat_q <= end_beat(pair_hi_q);
       last_beat_pair_q <= end_beat(pair_hi_next_q);
       rows_q <= SLOT_W'(row_hi_q - row_lo_q + 1'b1);
-      row_offset_q <= 29'(row_lo_q[HEIGHT_W-1:0]) * 29'(raw_stride_q);
+      // the select is made unsigned, because the synthesis front end keeps the sign of a
+      // part-select of coord_t and would sign-extend rows 4096 and up
+      row_offset_q <= 29'($unsigned(row_lo_q[HEIGHT_W-1:0])) * 29'(raw_stride_q);
     end
     if (state_q == StGeometry4 && window_room) begin
       burst_offset_q      <= read_first;
