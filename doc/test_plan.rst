@@ -127,6 +127,14 @@ every byte written with the model's memory image.
      - Statistics records of a five-frame bracket, buffers above 4 GB, and
        a tile rejected in every alternate that must return the reference
        exactly.
+   * - ``tall_burst``
+     - A two-frame burst 4160 lines tall with its input at 8 GB, so that
+       the windows of the last tile row start at raw row 4126.
+   * - ``tall_bracket``
+     - A two-frame bracket at the largest height of 6144 lines with the
+       pyramid, defect replacement, the denoiser and statistics, and with
+       defects and bright rows on both sides of raw row 4096. The denoiser
+       must change at least 85% of the pixels.
    * - ``exposure_match``
      - A late push and a dropped frame in a two-exposure stream.
    * - ``exposure_halt``
