@@ -35,6 +35,7 @@ PUSH_FEATURE = 9
 PUSH_PEDESTAL = 10
 
 PYRAMID_TAPS = np.array([1, 4, 6, 4, 1], dtype=np.int64)
+WEIGHT_FRAC_BITS = 4
 RECIP = np.array([(2 * (1 << 25) + (513 + 2 * i)) // (2 * (513 + 2 * i)) for i in range(256)],
                  dtype=np.int64)
 
@@ -500,10 +501,10 @@ def msb(values):
     return exponent.astype(np.int64) - 1
 
 
-def weight(d, m, a, b, k):
+def weight(d, m, a, b, k, frac_bits=WEIGHT_FRAC_BITS):
     d = np.asarray(d, dtype=np.int64)
     m = np.asarray(m, dtype=np.int64)
-    var = np.maximum(1, ((np.asarray(a, dtype=np.int64) * m) >> 8) + b)
+    var = np.maximum(1, ((np.asarray(a, dtype=np.int64) * m) >> (8 + frac_bits)) + b)
     q = d * d
     ev = msb(var)
     index = ((var << 8) >> ev) & 255
@@ -512,7 +513,7 @@ def weight(d, m, a, b, k):
     qm = np.where(sq >= 0, q >> np.maximum(sq, 0), q << np.maximum(-sq, 0))
     p1 = (qm * recip) >> 16
     p2 = p1 * k
-    exponent = sq - ev + 4
+    exponent = sq - ev + 4 - 2 * frac_bits
     t = np.where(exponent >= 0, p2 << np.maximum(exponent, 0), p2 >> np.maximum(-exponent, 0))
     w = np.where(t < 256, 256 - t, 0)
     return np.where(q == 0, 256, w)
@@ -527,8 +528,8 @@ def tap_sum(image):
     return total
 
 
-def mean_of_nine(total):
-    return np.minimum(65535, ((total >> 8) * 7282) >> 16)
+def mean_of_nine(total, frac_bits=WEIGHT_FRAC_BITS):
+    return np.minimum((1 << (16 + frac_bits)) - 1, ((total >> (8 - frac_bits)) * 7282) >> 16)
 
 
 def normalize(s, w):
@@ -555,7 +556,8 @@ class MergeResult:
     fallback: int
 
 
-def merge(desc, stored, vectors=None):
+# frac_bits other than the default is for accuracy studies only
+def merge(desc, stored, vectors=None, frac_bits=WEIGHT_FRAC_BITS):
     frames = desc.frames
     h, w = desc.height, desc.width
     channel = channel_map(h, w)
@@ -570,7 +572,7 @@ def merge(desc, stored, vectors=None):
 
     ref_padded = padded(scaled[reference])
     m9 = tap_sum(ref_padded)
-    m = mean_of_nine(np.maximum(m9, 0))
+    m = mean_of_nine(np.maximum(m9, 0), frac_bits)
 
     weights = np.zeros((frames, h, w), dtype=np.int64)
     ref_clipped = clipped[reference]
@@ -579,10 +581,10 @@ def merge(desc, stored, vectors=None):
         if f == reference:
             continue
         d9 = tap_sum(padded(scaled[f]) - ref_padded) if taps is None else taps[f] - m9
-        d = mean_of_nine(np.abs(d9))
+        d = mean_of_nine(np.abs(d9), frac_bits)
         a = np.array(desc.frame[f].noise_a, dtype=np.int64)[channel]
         b = np.array(desc.frame[f].noise_b, dtype=np.int64)[channel]
-        tested = weight(d, m, a, b, desc.k)
+        tested = weight(d, m, a, b, desc.k, frac_bits)
         tested = np.where(ref_clipped, 256, tested)
         weights[f] = np.where(clipped[f], 0, tested)
 

@@ -76,36 +76,41 @@ def test_normalize_against_fractions():
 def test_weight_range_and_shape():
     rng = np.random.default_rng(5)
     count = 1_000_000
-    d = rng.integers(0, 65536, count)
-    d[: count // 2] = rng.integers(0, 200, count // 2)
-    m = rng.integers(0, 65536, count)
+    d = rng.integers(0, 1 << 20, count)
+    d[: count // 2] = rng.integers(0, 3200, count // 2)
+    m = rng.integers(0, 1 << 20, count)
     a = rng.integers(0, 65536, count)
     b = rng.integers(0, 65536, count)
     k = rng.integers(0, 256, count)
     w = model.weight(d, m, a, b, k)
     assert w.min() >= 0 and w.max() <= 256
 
-    var = np.maximum(1, ((a * m) >> 8) + b)
-    ideal = 256.0 * (k / 16.0) * d.astype(np.float64) ** 2 / var
+    # d and m carry 4 fraction bits
+    var = np.maximum(1, ((a * m) >> 12) + b)
+    ideal = 256.0 * (k / 16.0) * (d.astype(np.float64) / 16.0) ** 2 / var
     expected = np.where(d == 0, 256.0, np.maximum(0.0, 256.0 - ideal))
     # truncation lowers t by at most one unit of p1, one final step and the mantissa error
     q = d * d
     sq = np.where(q > 0, model.msb(np.maximum(q, 1)) - 15, 0)
-    p1_step = k * np.exp2(sq - model.msb(var) + 4)
+    p1_step = k * np.exp2(sq - model.msb(var) - 4)
     deviation = w - expected
     close = (deviation >= -1.0) & (deviation <= 1.0 + p1_step + 0.006 * ideal)
     assert close.all(), f"{np.count_nonzero(~close)} weights stray from 256 - 256 K d^2 / var"
 
 
 def test_weight_by_hand():
-    # var 504, i 248, R 33255, p1 50, p2 400, t 25
-    assert int(model.weight(10, 1000, 128, 4, 8)) == 231
-    assert int(model.weight(0, 5000, 300, 9, 255)) == 256
-    assert int(model.weight(5000, 0, 0, 0, 16)) == 0
+    # d 10 and m 1000 pixels: var 504, i 248, R 33255, qm 51200, p1 25980, p2 207840, t 25
+    assert int(model.weight(160, 16000, 128, 4, 8)) == 231
+    assert int(model.weight(10, 1000, 128, 4, 8, frac_bits=0)) == 231
+    assert int(model.weight(0, 80000, 300, 9, 255)) == 256
+    assert int(model.weight(80000, 0, 0, 0, 16)) == 0
 
     # q is normalized to 16 bits, so q 1 over var 1 at K 1.0 still removes most of the weight
-    assert int(model.weight(1, 0, 0, 1, 16)) == 1
-    assert int(model.weight(2, 0, 0, 1, 16)) == 0
+    assert int(model.weight(16, 0, 0, 1, 16)) == 1
+    assert int(model.weight(32, 0, 0, 1, 16)) == 0
+
+    # a quarter pixel of mean difference still counts
+    assert int(model.weight(4, 0, 0, 1, 16)) == 241
     assert model.RECIP[0] == 65408 and model.RECIP[255] == 32800
 
 
@@ -183,7 +188,7 @@ def scalar_merge(desc, stored):
         return (at(stored[f], y, x) - desc.pedestal) * desc.frame[f].gain
 
     def mean9(total):
-        return min(65535, ((total >> 8) * 7282) >> 16)
+        return min((1 << 20) - 1, ((total >> 4) * 7282) >> 16)
 
     out = np.zeros((h, w), dtype=np.int64)
     for y in range(h):
@@ -204,7 +209,7 @@ def scalar_merge(desc, stored):
                 else:
                     d9 = sum(scaled(f, ty, tx) - scaled(ref, ty, tx) for ty, tx in taps)
                     d = mean9(abs(d9))
-                    var = max(1, ((desc.frame[f].noise_a[c] * m) >> 8) + desc.frame[f].noise_b[c])
+                    var = max(1, ((desc.frame[f].noise_a[c] * m) >> 12) + desc.frame[f].noise_b[c])
                     q = d * d
                     ev = var.bit_length() - 1
                     i = (var << 8 >> ev) & 255
@@ -212,7 +217,7 @@ def scalar_merge(desc, stored):
                     sq = q.bit_length() - 1 - 15 if q else 0
                     qm = q >> sq if sq >= 0 else q << -sq
                     p2 = (qm * recip >> 16) * desc.k
-                    e = sq - ev + 4
+                    e = sq - ev - 4
                     t = p2 << e if e >= 0 else p2 >> -e
                     wf = 256 if q == 0 else (256 - t if t < 256 else 0)
                 s_total += wf * scaled(f, y, x)
