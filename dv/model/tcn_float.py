@@ -1,7 +1,66 @@
 import numpy as np
 
 import tcn_align
-from tcn_model import OUT_MAX
+from tcn_model import OUT_MAX, channel_map, fallback_frame, padded
+
+
+def nine_tap_sum(image):
+    h, w = image.shape[0] - 4, image.shape[1] - 4
+    total = np.zeros((h, w), dtype=np.float64)
+    for dy in (0, 2, 4):
+        for dx in (0, 2, 4):
+            total += image[dy:dy + h, dx:dx + w]
+    return total
+
+
+def quantize_weight(weight, rounding):
+    if rounding == "floor":
+        return np.floor(256.0 * weight) / 256.0
+    if rounding == "nearest":
+        return np.floor(256.0 * weight + 0.5) / 256.0
+    if rounding == "none":
+        return weight
+    raise ValueError(f"unknown rounding {rounding}")
+
+
+# The requirement's merge in double precision: exact nine-tap means, the weight
+# clamp(1 - K/16 d^2 / variance) taken to Q0.8 by the given rounding, and 16 S / W.
+def requirement_merge(desc, stored, vectors=None, rounding="floor"):
+    frames = desc.frames
+    h, w = desc.height, desc.width
+    channel = channel_map(h, w)
+    reference = desc.ref_index
+
+    gains = np.array([desc.frame[f].gain for f in range(frames)], dtype=np.float64) / 256.0
+    signal = np.stack([(stored[f] - desc.pedestal).astype(np.float64) for f in range(frames)])
+    scaled = signal * gains[:, None, None]
+    clipped = np.stack([stored[f] + np.array(desc.frame[f].black)[channel] - desc.pedestal
+                        > desc.clip for f in range(frames)])
+    if vectors is not None:
+        scaled, clipped, taps = tcn_align.displace(scaled, clipped, vectors)
+    else:
+        taps = np.stack([nine_tap_sum(padded(scaled[f])) for f in range(frames)])
+
+    mean = np.maximum(taps[reference], 0.0) / 9.0
+    ref_clipped = clipped[reference]
+    weights = np.zeros((frames, h, w), dtype=np.float64)
+    weights[reference] = np.where(ref_clipped, 0.0, 1.0)
+    for f in range(frames):
+        if f == reference:
+            continue
+        difference = np.abs(taps[f] - taps[reference]) / 9.0
+        a = np.array(desc.frame[f].noise_a, dtype=np.float64)[channel]
+        b = np.array(desc.frame[f].noise_b, dtype=np.float64)[channel]
+        variance = np.maximum(1.0, a * mean / 256.0 + b)
+        tested = np.clip(1.0 - desc.k / 16.0 * difference ** 2 / variance, 0.0, 1.0)
+        tested = np.where(ref_clipped, 1.0, quantize_weight(tested, rounding))
+        weights[f] = np.where(clipped[f], 0.0, tested)
+
+    total = weights.sum(axis=0)
+    with np.errstate(invalid="ignore", divide="ignore"):
+        merged = 16.0 * (weights * scaled).sum(axis=0) / total
+    merged = np.where(total > 0, merged, 16.0 * scaled[fallback_frame(desc)])
+    return np.clip(merged, 0.0, float(OUT_MAX))
 
 
 # the same quantized weights, with every frame read at its tile's displacement
@@ -20,8 +79,10 @@ def float_merge(desc, stored, weights, fallback, vectors=None):
     return np.clip(merged, 0.0, float(OUT_MAX))
 
 
-def error_figures(output, reference):
+def error_figures(output, reference, border=0):
     error = np.abs(output.astype(np.float64) - reference)
+    if border:
+        error = error[border:-border, border:-border]
     return {
         "within_1": float(np.mean(error <= 1.0)),
         "max": float(error.max()),

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import tcn_denoise  # noqa: E402
 import tcn_model as model  # noqa: E402
-from tcn_float import error_figures, float_merge  # noqa: E402
+from tcn_float import error_figures, float_merge, requirement_merge  # noqa: E402
 import tcn_scene as scene  # noqa: E402
 from tcn_regs import registers  # noqa: E402
 
@@ -173,6 +173,25 @@ def test_float_model_agrees():
     reference = float_merge(desc, stored, result.weights, result.fallback)
     figures = error_figures(result.output, reference)
     assert figures["max"] <= 0.5 + 1e-9 and figures["within_1"] == 1.0, figures
+
+
+def test_requirement_model_by_hand():
+    # d 10, m 1000, var 128 * 1000 / 256 + 4 = 504, K 0.5: weight 1 - 50 / 504, 230.6 in Q0.8
+    desc = burst_descriptor(2, 64, 64, k=8)
+    stored = [np.full((64, 64), 1064), np.full((64, 64), 1074)]
+    for rounding, weight in (("floor", 230), ("nearest", 231)):
+        image = requirement_merge(desc, stored, rounding=rounding)
+        want = 16.0 * (256 * 1000 + weight * 1010) / (256 + weight)
+        assert np.abs(image - want).max() < 1e-6, (rounding, image[0, 0], want)
+    assert int(model.merge(desc, stored).weights[1, 0, 0]) == 231
+
+    # noiseless static burst with a clipped area returns its input
+    rng = np.random.default_rng(9)
+    desc = burst_descriptor(4, 64, 64)
+    image = rng.integers(64, 4096, (64, 64))
+    image[8:20, 8:20] = 4095
+    image = [image] * 4
+    assert (requirement_merge(desc, image) == reference_output(image[0], desc)).all()
 
 
 def scalar_merge(desc, stored):
