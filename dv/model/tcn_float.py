@@ -13,19 +13,10 @@ def nine_tap_sum(image):
     return total
 
 
-def quantize_weight(weight, rounding):
-    if rounding == "floor":
-        return np.floor(256.0 * weight) / 256.0
-    if rounding == "nearest":
-        return np.floor(256.0 * weight + 0.5) / 256.0
-    if rounding == "none":
-        return weight
-    raise ValueError(f"unknown rounding {rounding}")
-
-
-# The requirement's merge in double precision: exact nine-tap means, the weight
-# clamp(1 - K/16 d^2 / variance) taken to Q0.8 by the given rounding, and 16 S / W.
-def requirement_merge(desc, stored, vectors=None, rounding="floor"):
+# The requirement's merge in double precision, with exact nine-tap means. The
+# penalty 256 (K / 16) d^2 / var is truncated as the specification states, so the
+# weight is rounded up to Q0.8.
+def requirement_merge(desc, stored, vectors=None):
     frames = desc.frames
     h, w = desc.height, desc.width
     channel = channel_map(h, w)
@@ -52,8 +43,9 @@ def requirement_merge(desc, stored, vectors=None, rounding="floor"):
         a = np.array(desc.frame[f].noise_a, dtype=np.float64)[channel]
         b = np.array(desc.frame[f].noise_b, dtype=np.float64)[channel]
         variance = np.maximum(1.0, a * mean / 256.0 + b)
-        tested = np.clip(1.0 - desc.k / 16.0 * difference ** 2 / variance, 0.0, 1.0)
-        tested = np.where(ref_clipped, 1.0, quantize_weight(tested, rounding))
+        penalty = np.floor(256.0 * desc.k / 16.0 * difference ** 2 / variance)
+        tested = np.clip(256.0 - penalty, 0.0, 256.0) / 256.0
+        tested = np.where(ref_clipped, 1.0, tested)
         weights[f] = np.where(clipped[f], 0.0, tested)
 
     total = weights.sum(axis=0)

@@ -176,14 +176,20 @@ def test_float_model_agrees():
 
 
 def test_requirement_model_by_hand():
-    # d 10, m 1000, var 128 * 1000 / 256 + 4 = 504, K 0.5: weight 1 - 50 / 504, 230.6 in Q0.8
+    # d 10, m 1000, var 128 * 1000 / 256 + 4 = 504, K 0.5: penalty 25.4 truncates to 25
     desc = burst_descriptor(2, 64, 64, k=8)
     stored = [np.full((64, 64), 1064), np.full((64, 64), 1074)]
-    for rounding, weight in (("floor", 230), ("nearest", 231)):
-        image = requirement_merge(desc, stored, rounding=rounding)
-        want = 16.0 * (256 * 1000 + weight * 1010) / (256 + weight)
-        assert np.abs(image - want).max() < 1e-6, (rounding, image[0, 0], want)
+    image = requirement_merge(desc, stored)
+    want = 16.0 * (256 * 1000 + 231 * 1010) / (256 + 231)
+    assert np.abs(image - want).max() < 1e-6, (image[0, 0], want)
     assert int(model.merge(desc, stored).weights[1, 0, 0]) == 231
+
+    # d 1, var 1, K 1.0: a penalty of exactly 256 leaves the alternate out
+    desc = burst_descriptor(2, 64, 64, k=16)
+    desc.frame[1].noise_a = [0] * 4
+    desc.frame[1].noise_b = [1] * 4
+    stored = [np.full((64, 64), 1064), np.full((64, 64), 1065)]
+    assert np.abs(requirement_merge(desc, stored) - 16000.0).max() < 1e-6
 
     # noiseless static burst with a clipped area returns its input
     rng = np.random.default_rng(9)
