@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import json
+import math
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -9,10 +11,11 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from tcn_align import record_vectors  # noqa: E402
-from tcn_float import error_figures  # noqa: E402
 from tcn_model import OUT_MAX  # noqa: E402
 
 DRAIN_BOUND = 65
+WITHIN_1_PERCENT = "99.9"
+MAX_ERROR_LSB = 4
 
 
 def read_results(path):
@@ -108,15 +111,23 @@ class Checker:
         self.report("axi_byte_ratio", f"{ratio:.4f}", f"<= {spec['max_ratio']}",
                     ratio <= spec["max_ratio"])
 
+    def error_figures(self, n, prefix, image, reference):
+        error = np.abs(image.astype(np.float64) - reference)
+        within = int(np.count_nonzero(error <= 1.0))
+        percent = Fraction(100 * within, error.size)
+        # rounded towards failure, so that a printed value meets its limit exactly when the figure does
+        shown = within * 1_000_000 // error.size
+        self.report(f"job{n}.{prefix}_within_1", f"{shown // 10000}.{shown % 10000:04d}",
+                    f">= {WITHIN_1_PERCENT}", percent >= Fraction(WITHIN_1_PERCENT))
+        largest = float(error.max())
+        self.report(f"job{n}.{prefix}_max_error", f"{math.ceil(largest * 1000) / 1000:.3f}",
+                    f"<= {MAX_ERROR_LSB}", largest <= MAX_ERROR_LSB)
+
     def check_float_bound(self, spec):
-        n = spec.get("job", 0)
-        image, source = self.output(n)
-        figures = error_figures(image, self.arrays[f"float_{n}"])
-        self.report(f"job{n}.{source}_within_1_lsb", f"{figures['within_1']:.5f}",
-                    f">= {spec.get('within_1', 0.999)}",
-                    figures["within_1"] >= spec.get("within_1", 0.999))
-        self.report(f"job{n}.{source}_max_error", f"{figures['max']:.3f}",
-                    f"<= {spec.get('max_lsb', 4)}", figures["max"] <= spec.get("max_lsb", 4))
+        for n in spec.get("jobs", [spec.get("job", 0)]):
+            image, _ = self.output(n)
+            self.error_figures(n, "float", image, self.arrays[f"requirement_{n}"])
+            self.error_figures(n, "own_weights", image, self.arrays[f"float_{n}"])
 
     def check_psnr(self, spec):
         n = spec.get("job", 0)

@@ -868,6 +868,8 @@ class CaseBuilder:
             arrays[f"merged_{n}"] = merged.output
             arrays[f"float_{n}"] = tcn_float.float_merge(d, result.stored, merged.weights,
                                                          merged.fallback, result.vectors)
+            arrays[f"requirement_{n}"] = tcn_float.requirement_merge(d, result.stored,
+                                                                     result.vectors)
             reference = result.stored[d.ref_index]
             arrays[f"ref_stored_{n}"] = reference
             job = next(j for j in self.accepted_jobs if j.desc.job_id == d.job_id)
