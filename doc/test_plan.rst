@@ -191,6 +191,12 @@ every byte written with the model's memory image.
        ``WIDTH``.
    * - ``float_bound``
      - A noisy bracket against the float model.
+   * - ``accuracy_static8``
+     - A static eight-frame 256 x 192 burst with Gaussian noise of 12 DN,
+       ``A`` 0 and ``B`` 144, against the float model.
+   * - ``accuracy_poisson8``
+     - The same scene with Poisson-like noise, ``A`` 256 and ``B`` 16,
+       against the float model.
    * - ``cover_bracket8``
      - An eight-frame bracket with a highlight clipped in every frame but
        the shortest, and a tile rejected in every alternate that must
@@ -769,20 +775,22 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        ``align_independent4``, with AW and W ready in 70% of cycles.
    * - Within 1 LSB of 20 bits on 99.9% of pixels and never more than 4
        LSB
-     - ``float_bound``, ``psnr``, ``throughput``, ``throughput_aligned``
-       and ``video_pair`` measure ``float_within_1`` and
-       ``float_max_error`` against the float model of the target. It is the
-       requirement's merge in double precision, with exact nine-tap means of
-       ``d`` and ``m``, the penalty ``256 (K / 16) d^2 / var`` truncated as
-       the interface specification states, and its clip and fallback rules.
-       Every one of them misses the target and is listed as a known failure.
-       The bit-exact weights lie within one Q0.8 step of the float model's
-       on at least 99.6% of alternates, but where an alternate lies
-       thousands of LSB from the output, in brackets and under Poisson-like
-       noise at high signal, one step moves the output by more than 1 LSB.
-       The ``own_weights`` figures of the same cases measure accumulation
-       and normalization against a float merge with the model's own weights
-       and fallback frame.
+     - ``accuracy_static8``, ``accuracy_poisson8``, ``float_bound``,
+       ``psnr``, ``throughput``, ``throughput_aligned`` and ``video_pair``
+       measure ``float_within_1`` and ``float_max_error`` against the float
+       model of the target. It is the requirement's merge in double
+       precision, with exact nine-tap means of ``d`` and ``m``, the penalty
+       ``256 (K / 16) d^2 / var`` truncated as the interface specification
+       states, and its clip and fallback rules. Only ``accuracy_static8``
+       meets the target, and ``model/self_test`` shows that its scene misses
+       it with whole-pixel means of ``d`` and ``m``. The other six miss it
+       and are listed as known failures. The bit-exact weights lie within
+       one Q0.8 step of the float model's on at least 99.6% of alternates,
+       but where an alternate lies thousands of LSB from the output, in
+       brackets and under Poisson-like noise at high signal, one step moves
+       the output by more than 1 LSB. The ``own_weights`` figures of the
+       same cases measure accumulation and normalization against a float
+       merge with the model's own weights and fallback frame.
    * - PSNR gain of a static eight-frame burst of at least 8.5 dB
      - ``psnr``
    * - AXI bytes per job at most 1.12 of ideal

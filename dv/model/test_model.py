@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import json
 import math
 import sys
 import time
@@ -11,11 +12,14 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import gen_case  # noqa: E402
 import tcn_denoise  # noqa: E402
 import tcn_model as model  # noqa: E402
 from tcn_float import error_figures, float_merge, requirement_merge  # noqa: E402
 import tcn_scene as scene  # noqa: E402
 from tcn_regs import registers  # noqa: E402
+
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 
 def burst_descriptor(frames=4, width=64, height=64, **fields):
@@ -198,6 +202,20 @@ def test_requirement_model_by_hand():
     image[8:20, 8:20] = 4095
     image = [image] * 4
     assert (requirement_merge(desc, image) == reference_output(image[0], desc)).all()
+
+
+def test_fraction_bits_meet_target():
+    # the static burst of case accuracy_static8, which whole-pixel means of d and m miss
+    spec = json.loads((CASES / "accuracy_static8.json").read_text())
+    job = gen_case.Job(0, spec["jobs"][0], spec["seed"])
+    desc = job.desc
+    stored = [model.store_values(desc, f, job.raw[f]) for f in range(desc.frames)]
+    target = requirement_merge(desc, stored)
+    for frac_bits, meets in ((0, False), (4, True)):
+        error = np.abs(model.merge(desc, stored, frac_bits=frac_bits).output - target)
+        within = np.count_nonzero(error <= 1.0)
+        met = within * 1000 >= 999 * error.size and error.max() <= 4
+        assert met == meets, (frac_bits, within / error.size, error.max())
 
 
 def scalar_merge(desc, stored):
