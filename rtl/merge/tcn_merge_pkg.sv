@@ -37,15 +37,19 @@ package tcn_merge_pkg;
   localparam int unsigned DEV_W = PIX_W + 1;
   localparam int unsigned SCALED_SUM_W = 29;
   localparam int unsigned DIFF_W = SCALED_SUM_W + 1;
-  localparam int unsigned MEAN_IN_W = 20;
+  localparam int unsigned MEAN_IN_W = 24;
   localparam int unsigned NINTH_Q16 = 7282;
   localparam int unsigned NINTH_W = 13;
-  localparam int unsigned LEVEL_W = 16;
+  localparam int unsigned LEVEL_W = 20;
+  localparam int unsigned SQUARE_W = 2 * LEVEL_W;
+  localparam int unsigned SHOT_W = NOISE_W + LEVEL_W;
   localparam int unsigned VAR_W = 25;
   localparam int unsigned EXP_POS_W = 5;
+  localparam int unsigned SQUARE_POS_W = 6;
+  localparam int unsigned MANT_W = 16;
   localparam int unsigned RECIP_W = 16;
-  localparam int unsigned PRODUCT_W = 2 * LEVEL_W;
-  localparam int unsigned P2_W = LEVEL_W + K_W;
+  localparam int unsigned PRODUCT_W = MANT_W + RECIP_W;
+  localparam int unsigned P2_W = MANT_W + K_W;
   localparam int unsigned CONTRIB_W = SCALED_W + WEIGHT_W;
 
   // pipeline depths, counted in register stages

@@ -28,6 +28,10 @@ module tcn_merge_weight
   localparam int unsigned ProdDistW = MEAN_IN_W + NINTH_W;
   localparam int unsigned ShiftW = 7;
   localparam int unsigned WideW = P2_W + 24;
+  localparam int unsigned LeadInW = 64;
+  localparam int unsigned LeadGroups = LeadInW / 8;
+  localparam int unsigned LeadW = $clog2(LeadInW);
+  localparam int unsigned GroupW = $clog2(LeadGroups);
   localparam logic [WEIGHT_W-1:0] WeightOne = WEIGHT_W'(WEIGHT_ONE);
 
   // fields that ride along with the pixel
@@ -208,9 +212,9 @@ module tcn_merge_weight
   always_comb begin
     difference = DIFF_W'(alt_scaled_sum_s3) - DIFF_W'(ref_scaled_sum_s3);
     magnitude = (difference < 0) ? DIFF_W'(-difference) : DIFF_W'(difference);
-    distance_in = magnitude >> 8;
+    distance_in = magnitude >> 4;
     distance_sat = (distance_in > DIFF_W'({MEAN_IN_W{1'b1}})) ? '1 : MEAN_IN_W'(distance_in);
-    mean_in = (ref_scaled_sum_s3 > 0) ? MEAN_IN_W'(ref_scaled_sum_s3 >>> 8) : '0;
+    mean_in = (ref_scaled_sum_s3 > 0) ? MEAN_IN_W'(ref_scaled_sum_s3 >>> 4) : '0;
   end
 
   logic [MEAN_IN_W-1:0] distance_s4;
@@ -253,8 +257,8 @@ module tcn_merge_weight
   end
 
   // square of the distance, noise variance
-  logic [PRODUCT_W-1:0] square_s7;
-  logic [PRODUCT_W-1:0] shot_s7;
+  logic [SQUARE_W-1:0] square_s7;
+  logic [  SHOT_W-1:0] shot_s7;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
@@ -266,14 +270,14 @@ module tcn_merge_weight
   logic [VAR_W-1:0] variance;
 
   always_comb begin
-    variance = VAR_W'(shot_s7 >> 8) + VAR_W'(desc_i.frame[side_q[7].frame].noise_b[side_q[7].channel]);
+    variance = VAR_W'(shot_s7 >> 12) + VAR_W'(desc_i.frame[side_q[7].frame].noise_b[side_q[7].channel]);
     if (variance == '0) begin
       variance = VAR_W'(1);
     end
   end
 
   logic [VAR_W-1:0] variance_s8;
-  logic [PRODUCT_W-1:0] square_s8;
+  logic [SQUARE_W-1:0] square_s8;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
@@ -283,73 +287,77 @@ module tcn_merge_weight
   end
 
   // leading ones of the variance and the square
-  logic [EXP_POS_W-1:0] variance_lead;
-  logic [EXP_POS_W-1:0] square_lead;
-  logic signed [ShiftW-1:0] square_shift;
-  logic [7:0] recip_index;
-  logic [LEVEL_W-1:0] square_mant;
-
-  function automatic logic [EXP_POS_W-1:0] lead_one(logic [PRODUCT_W-1:0] value);
-    logic [EXP_POS_W-1:0] position;
-    position = '0;
-    for (int b = 0; b < PRODUCT_W; b++) begin
-      if (value[b]) begin
-        position = EXP_POS_W'(b);
+  function automatic logic [LeadW-1:0] lead_one(logic [LeadInW-1:0] value);
+    logic [LeadGroups-1:0] group_any;
+    logic [LeadGroups-1:0][2:0] group_lead;
+    logic [GroupW-1:0] top;
+    top = '0;
+    for (int g = 0; g < LeadGroups; g++) begin
+      group_any[g]  = |value[8*g+:8];
+      group_lead[g] = '0;
+      for (int b = 0; b < 8; b++) begin
+        if (value[8*g+b]) begin
+          group_lead[g] = 3'(b);
+        end
+      end
+      if (group_any[g]) begin
+        top = GroupW'(g);
       end
     end
-    return position;
+    return {top, group_lead[top]};
   endfunction
 
-  always_comb begin
-    variance_lead = lead_one(PRODUCT_W'(variance_s8));
-    square_lead   = lead_one(square_s8);
-    recip_index   = 8'({variance_s8, 8'b0} >> variance_lead);
-    square_shift  = $signed({2'b0, square_lead}) - ShiftW'(LEVEL_W - 1);
-    if (square_shift >= 0) begin
-      square_mant = LEVEL_W'(square_s8 >> square_shift);
-    end else begin
-      square_mant = LEVEL_W'(square_s8 << (-square_shift));
-    end
-  end
-
-  logic [7:0] recip_index_s9;
-  logic [LEVEL_W-1:0] square_mant_s9;
-  logic signed [ShiftW-1:0] exponent_s9;
+  logic [VAR_W-1:0] variance_s9;
+  logic [SQUARE_W-1:0] square_s9;
+  logic [EXP_POS_W-1:0] variance_lead_s9;
+  logic [SQUARE_POS_W-1:0] square_lead_s9;
   logic square_zero_s9;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      recip_index_s9 <= recip_index;
-      square_mant_s9 <= square_mant;
-      exponent_s9    <= square_shift - $signed({2'b0, variance_lead}) + ShiftW'(4);
-      square_zero_s9 <= (square_s8 == '0);
+      variance_s9      <= variance_s8;
+      square_s9        <= square_s8;
+      variance_lead_s9 <= EXP_POS_W'(lead_one(LeadInW'(variance_s8)));
+      square_lead_s9   <= SQUARE_POS_W'(lead_one(LeadInW'(square_s8)));
+      square_zero_s9   <= (square_s8 == '0);
     end
   end
 
-  // reciprocal of the variance
+  // normalization and reciprocal of the variance
+  logic [7:0] recip_index;
   logic [RECIP_W-1:0] recip;
+  logic [MANT_W-1:0] square_mant;
+  logic signed [ShiftW-1:0] square_shift;
+  logic signed [ShiftW-1:0] exponent;
+
+  always_comb begin
+    recip_index  = 8'({variance_s9, 8'b0} >> variance_lead_s9);
+    square_mant  = MANT_W'({square_s9, (MANT_W - 1)'(0)} >> square_lead_s9);
+    square_shift = $signed({1'b0, square_lead_s9}) - ShiftW'(MANT_W - 1);
+    exponent     = square_shift - $signed({2'b0, variance_lead_s9}) - ShiftW'(4);
+  end
 
   tcn_recip_table u_recip_table (
-      .index_i(recip_index_s9),
+      .index_i(recip_index),
       .value_o(recip)
   );
 
   logic [RECIP_W-1:0] recip_s10;
-  logic [LEVEL_W-1:0] square_mant_s10;
+  logic [MANT_W-1:0] square_mant_s10;
   logic signed [ShiftW-1:0] exponent_s10;
   logic square_zero_s10;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[9]) begin
       recip_s10       <= recip;
-      square_mant_s10 <= square_mant_s9;
-      exponent_s10    <= exponent_s9;
+      square_mant_s10 <= square_mant;
+      exponent_s10    <= exponent;
       square_zero_s10 <= square_zero_s9;
     end
   end
 
   logic [PRODUCT_W-1:0] ratio_full;
-  logic [LEVEL_W-1:0] ratio_s11;
+  logic [MANT_W-1:0] ratio_s11;
   logic [K_W-1:0] strength_s11;
   logic signed [ShiftW-1:0] exponent_s11;
   logic square_zero_s11;
@@ -358,7 +366,7 @@ module tcn_merge_weight
 
   always_ff @(posedge clk_i) begin
     if (valid_q[10]) begin
-      ratio_s11       <= LEVEL_W'(ratio_full >> LEVEL_W);
+      ratio_s11       <= MANT_W'(ratio_full >> MANT_W);
       strength_s11    <= desc_i.k;
       exponent_s11    <= exponent_s10;
       square_zero_s11 <= square_zero_s10;
