@@ -30,7 +30,11 @@ RTL.
      - Tiles of 2 to 8 frames with random windows and parameters, the four
        clip situations, rejected alternates returning the reference, partial
        tiles down to 2 x 2, back-to-back tiles, output backpressure,
-       statistics, and cycles per full tile.
+       statistics, and cycles per full tile. Directed weight points cover
+       ``d`` below one pixel, ``q`` of 0 with a nonzero ``D9``, ``sq`` of
+       -15 and 24, ``t`` of 255, 256 and 257, and the largest ``d`` and
+       ``m`` that 12-bit samples and gains give (1,048,095, below the
+       clamp), with ``A`` of 65535.
    * - ``unit/normalizer``
      - Every weight sum from 1 to 2048 with sums near full scale, with
        every contribution at 60,000 and with random contributions, then

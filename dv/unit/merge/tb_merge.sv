@@ -89,6 +89,15 @@ module tb_merge;
   int unsigned   seen_rejected = 0;
   int unsigned   seen_fallback = 0;
   int unsigned   seen_fallback_alternate = 0;
+  int unsigned   seen_q_zero = 0;
+  int unsigned   seen_sub_pixel = 0;
+  int unsigned   seen_sq_min = 0;
+  int unsigned   seen_sq_max = 0;
+  int unsigned   seen_distance_max = 0;
+  int unsigned   seen_mean_max = 0;
+  int unsigned   seen_t_below = 0;
+  int unsigned   seen_t_equal = 0;
+  int unsigned   seen_t_above = 0;
   int unsigned   px_checked = 0;
   int unsigned   rects_checked = 0;
   int unsigned   stats_checked = 0;
@@ -133,6 +142,10 @@ module tb_merge;
     return (raw + black[frame][channel] - int'(desc.pedestal)) > int'(desc.clip);
   endfunction
 
+  // nine taps of 4095 at a gain of 4095 give the largest d and m, which stay
+  // below the 2^20 - 1 clamp
+  localparam longint LevelMax = 1048095;
+
   function automatic longint noise_weight(int frame, int wy, int wx, int channel);
     longint diff9;
     longint mean9;
@@ -160,22 +173,33 @@ module tb_merge;
     end
     if (diff9 < 0) diff9 = -diff9;
     if (mean9 < 0) mean9 = 0;
-    d = ((diff9 >> 8) * 7282) >> 16;
-    if (d > 65535) d = 65535;
-    m = ((mean9 >> 8) * 7282) >> 16;
-    if (m > 65535) m = 65535;
-    variance = ((longint'(noise_a[frame][channel]) * m) >> 8) + longint'(noise_b[frame][channel]);
+    d = ((diff9 >> 4) * 7282) >> 16;
+    if (d > (1 << 20) - 1) d = (1 << 20) - 1;
+    m = ((mean9 >> 4) * 7282) >> 16;
+    if (m > (1 << 20) - 1) m = (1 << 20) - 1;
+    variance = ((longint'(noise_a[frame][channel]) * m) >> 12) + longint'(noise_b[frame][channel]);
     if (variance < 1) variance = 1;
     q = d * d;
-    if (q == 0) return 256;
+    if (d == LevelMax) seen_distance_max++;
+    if (m == LevelMax && noise_a[frame][channel] == 65535) seen_mean_max++;
+    if (q == 0) begin
+      if (diff9 != 0) seen_q_zero++;
+      return 256;
+    end
     ev = msb(variance);
     index = ((variance << 8) >> ev) & 255;
     sq = msb(q) - 15;
     qm = (sq >= 0) ? (q >> sq) : (q << (-sq));
     p1 = (qm * recip(index)) >> 16;
     p2 = p1 * longint'(desc.k);
-    exponent = sq - ev + 4;
+    exponent = sq - ev - 4;
     t = (exponent >= 0) ? (p2 << exponent) : (p2 >> (-exponent));
+    if (sq == -15) seen_sq_min++;
+    if (sq == 24) seen_sq_max++;
+    if (d < 16 && t > 0 && t < 256) seen_sub_pixel++;
+    if (t == 255) seen_t_below++;
+    if (t == 256) seen_t_equal++;
+    if (t == 257) seen_t_above++;
     return (t < 256) ? 256 - t : 0;
   endfunction
 
@@ -243,8 +267,13 @@ module tb_merge;
     SceneNoisy,
     SceneRandom,
     SceneBright,
-    SceneFlat
+    SceneFlat,
+    SceneDirected
   } scene_e;
+
+  // flat frames, optionally with a ramp common to all frames
+  int directed_raw[MAX_FRAMES];
+  int directed_ramp = 0;
 
   function automatic int clamp_raw(longint value);
     if (value < 0) return 0;
@@ -269,6 +298,10 @@ module tb_merge;
           case (scene)
             SceneRandom: window_px[f][y][x] = int'($urandom() % 4096);
             SceneFlat:   window_px[f][y][x] = clamp_raw(desc.pedestal + radiance);
+            SceneDirected: begin
+              window_px[f][y][x] =
+                  clamp_raw(directed_raw[f] + directed_ramp * ((y >> 1) * (Win / 2) + (x >> 1)));
+            end
             default: begin
               window_px[f][y][x] = clamp_raw(longint'(desc.pedestal) + (longint'(radiance) * 256) /
                                              gain[f] + noise(amplitude));
@@ -757,6 +790,51 @@ module tb_merge;
              width, row_extra_max, (errors == start_errors) ? "ok" : "FAILED");
   endtask
 
+  // directed weight points, one alternate against the reference
+  typedef struct {
+    string name;
+    int pedestal;
+    int k;
+    int ref_gain;
+    int ref_raw;
+    int alt_gain;
+    int alt_raw;
+    int noise_a;
+    int noise_b;
+    int ramp;
+  } weight_point_t;
+
+  task automatic run_point(weight_point_t point);
+    int start_errors;
+    int r;
+    int f;
+    start_errors = errors;
+    win_gap_pct = 10;
+    tile_gap_pct = 10;
+    ready_pct = 90;
+    make_job(2, MODE_BRACKET, 1'b1);
+    r = desc.ref_index;
+    f = 1 - r;
+    desc.k = K_W'(point.k);
+    desc.pedestal = PIX_W'(point.pedestal);
+    desc.frame[r].gain = GAIN_W'(point.ref_gain);
+    desc.frame[f].gain = GAIN_W'(point.alt_gain);
+    for (int c = 0; c < CHANNELS; c++) begin
+      desc.frame[r].black[c]   = desc.pedestal;
+      desc.frame[f].black[c]   = desc.pedestal;
+      desc.frame[f].noise_a[c] = NOISE_W'(point.noise_a);
+      desc.frame[f].noise_b[c] = NOISE_W'(point.noise_b);
+    end
+    directed_raw[r] = point.ref_raw;
+    directed_raw[f] = point.alt_raw;
+    directed_ramp   = point.ramp;
+    start_job();
+    request(OpFill, SceneDirected);
+    request(OpTile, 0, 0, 0, 32, 32, 1);
+    wait_done(400000);
+    $display("%-28s ref %0d: %0s", point.name, r, (errors == start_errors) ? "ok" : "FAILED");
+  endtask
+
   // flush in the middle of a tile, then a clean job
   task automatic run_flush(int delay);
     make_job(3, MODE_BRACKET, 1'b1);
@@ -842,6 +920,23 @@ module tb_merge;
       '{"after flush", 3, MODE_BRACKET, 3, 1, 1, SceneNoisy, 30, 1, 10, 10, 80}
   };
 
+  // name, pedestal, K, reference gain and sample, alternate gain and sample, A, B, ramp
+  weight_point_t weight_points[] = '{
+      '{"q zero, D9 of 135", 100, 255, 256, 101, 271, 101, 0, 1, 0},
+      '{"d of 1/16", 100, 255, 256, 101, 272, 101, 0, 1, 0},
+      '{"d of 1/16, negative D9", 0, 255, 256, 1, 240, 1, 0, 1, 0},
+      '{"t of 255", 0, 64, 256, 8, 272, 8, 0, 1, 0},
+      '{"t of 256", 0, 200, 256, 8, 280, 8, 0, 7, 0},
+      '{"t of 257", 0, 255, 256, 8, 274, 8, 0, 5, 0},
+      '{"t of 255, m of 3", 0, 128, 256, 3, 299, 3, 100, 1, 0},
+      '{"t of 256, m of 6", 0, 128, 256, 6, 296, 6, 100, 5, 0},
+      '{"largest d", 0, 255, 256, 0, 4095, 4095, 0, 1, 0},
+      '{"largest m, A of 65535", 0, 8, 4095, 4095, 3800, 4095, 65535, 65535, 0},
+      '{"largest d and m", 0, 255, 4095, 4095, 4095, 0, 65535, 65535, 0},
+      '{"sub-pixel ramp", 100, 100, 256, 100, 257, 100, 50, 8, 1},
+      '{"sub-pixel ramp, negative D9", 100, 100, 256, 100, 255, 100, 50, 8, 1}
+  };
+
   int throughput_frames[] = '{2, 4, 8};
   int narrow_widths[] = '{2, 4, 6, 8, 10, 12, 14};
 
@@ -869,6 +964,9 @@ module tb_merge;
       end
     end
 
+    foreach (weight_points[i]) begin
+      run_point(weight_points[i]);
+    end
     foreach (throughput_frames[i]) begin
       run_throughput(throughput_frames[i]);
     end
@@ -884,6 +982,17 @@ module tb_merge;
     if (seen_alt_clipped == 0 || seen_ref_clipped == 0 || seen_fallback == 0 ||
         seen_fallback_alternate == 0 || seen_partial_weight == 0 || seen_rejected == 0) begin
       fail("a clip or weight situation was never produced");
+    end
+    $display("model pixels: %0d q zero with a difference, %0d partial below one pixel",
+             seen_q_zero, seen_sub_pixel);
+    $display("model pixels: sq -15 %0d, sq 24 %0d, largest d %0d, largest m with A 65535 %0d",
+             seen_sq_min, seen_sq_max, seen_distance_max, seen_mean_max);
+    $display("model pixels: t 255 %0d, t 256 %0d, t 257 %0d", seen_t_below, seen_t_equal,
+             seen_t_above);
+    if (seen_q_zero == 0 || seen_sub_pixel == 0 || seen_sq_min == 0 || seen_sq_max == 0 ||
+        seen_distance_max == 0 || seen_mean_max == 0 || seen_t_below == 0 ||
+        seen_t_equal == 0 || seen_t_above == 0) begin
+      fail("a directed weight point was never produced");
     end
     $display("merge: %0d rectangles, %0d pixel beats, %0d statistics records checked, %0d errors",
              rects_checked, px_checked, stats_checked, errors);
