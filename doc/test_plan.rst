@@ -30,7 +30,11 @@ RTL.
      - Tiles of 2 to 8 frames with random windows and parameters, the four
        clip situations, rejected alternates returning the reference, partial
        tiles down to 2 x 2, back-to-back tiles, output backpressure,
-       statistics, and cycles per full tile.
+       statistics, and cycles per full tile. Directed weight points cover
+       ``d`` below one pixel, ``q`` of 0 with a nonzero ``D9``, ``sq`` of
+       -15 and 24, ``t`` of 255, 256 and 257, and the largest ``d`` and
+       ``m`` that 12-bit samples and gains give (1,048,095, below the
+       clamp), with ``A`` of 65535.
    * - ``unit/normalizer``
      - Every weight sum from 1 to 2048 with sums near full scale, with
        every contribution at 60,000 and with random contributions, then
@@ -199,6 +203,12 @@ every byte written with the model's memory image.
        ``WIDTH``.
    * - ``float_bound``
      - A noisy bracket against the float model.
+   * - ``accuracy_static8``
+     - A static eight-frame 256 x 192 burst with Gaussian noise of 12 DN,
+       ``A`` 0 and ``B`` 144, against the float model.
+   * - ``accuracy_poisson8``
+     - The same scene with Poisson-like noise, ``A`` 256 and ``B`` 16,
+       against the float model.
    * - ``cover_bracket8``
      - An eight-frame bracket with a highlight clipped in every frame but
        the shortest, and a tile rejected in every alternate that must
@@ -777,11 +787,22 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        ``align_independent4``, with AW and W ready in 70% of cycles.
    * - Within 1 LSB of 20 bits on 99.9% of pixels and never more than 4
        LSB
-     - ``float_bound``, ``psnr``, ``throughput``, ``throughput_aligned``
-       and ``video_pair``. The float model merges with the model's own
-       weights and fallback frame, so the bound covers accumulation and
-       normalization. The weights themselves are checked by
-       ``model/self_test``.
+     - ``accuracy_static8``, ``accuracy_poisson8``, ``float_bound``,
+       ``psnr``, ``throughput``, ``throughput_aligned`` and ``video_pair``
+       measure ``float_within_1`` and ``float_max_error`` against the float
+       model of the target. It is the requirement's merge in double
+       precision, with exact nine-tap means of ``d`` and ``m``, the penalty
+       ``256 (K / 16) d^2 / var`` truncated as the interface specification
+       states, and its clip and fallback rules. Only ``accuracy_static8``
+       meets the target, and ``model/self_test`` shows that its scene misses
+       it with whole-pixel means of ``d`` and ``m``. The other six miss it
+       and are listed as known failures. The bit-exact weights lie within
+       one Q0.8 step of the float model's on at least 99.6% of alternates,
+       but where an alternate lies thousands of LSB from the output, in
+       brackets and under Poisson-like noise at high signal, one step moves
+       the output by more than 1 LSB. The ``own_weights`` figures of the
+       same cases measure accumulation and normalization against a float
+       merge with the model's own weights and fallback frame.
    * - PSNR gain of a static eight-frame burst of at least 8.5 dB
      - ``psnr``
    * - AXI bytes per job at most 1.12 of ideal
