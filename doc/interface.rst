@@ -755,31 +755,38 @@ the 9 taps are the pixel and its same-color neighbors at offsets of 0 and
    * - ``M9``
      - sum over the 9 taps of ``v_r`` (signed)
    * - ``d``
-     - ``min(2^20 - 1, ((|D9| >> 4) * 7282) >> 16)``, the mean absolute difference with 4 fraction bits
-   * - ``m``
-     - ``min(2^20 - 1, ((max(M9, 0) >> 4) * 7282) >> 16)``, the reference mean with 4 fraction bits
-   * - ``var``
-     - ``max(1, ((A(f, c) * m) >> 12) + B(f, c))``
-   * - ``q``
-     - ``d * d``, with 8 fraction bits
-   * - ``ev``, ``i``
-     - ``ev`` is the position of the leading one of ``var``; ``i`` is the 8 bits below it, ``(var << 8 >> ev) & 255``
+     - ``|D9|``, nine times the mean absolute difference
+   * - ``V``
+     - ``max(20736, ((9 * A(f, c) * max(M9, 0)) >> 8) + 20736 * B(f, c))``, the variance times ``81 * 256``
+   * - ``ev``, ``vm``
+     - ``ev = msb(V)`` (14 to 38); ``vm = V >> (ev - 15)``, or ``V << (15 - ev)`` when ``ev < 15``, so ``vm`` has its leading one at bit 15
+   * - ``R0``
+     - ``RECIP[(vm >> 7) & 255]``, with ``RECIP[i] = floor(2^25 / (513 + 2 i) + 1/2)``, 16 bits
+   * - ``g``
+     - ``2^31 - vm * R0`` (signed, within +/-2^22)
    * - ``R``
-     - ``RECIP[i] = floor(2^25 / (513 + 2 i) + 1/2)``, 16 bits
-   * - ``sq``, ``qm``
-     - ``sq = msb(q) - 15`` (signed, -15 to 24); ``qm = q >> sq``, or ``q << -sq`` when ``sq`` is negative, so ``qm`` has its leading one at bit 15
+     - ``R0 + ((R0 * g) >> 31)``, an arithmetic shift, so ``R`` approximates ``2^31 / vm`` after one Newton step (16 bits)
+   * - ``sd``, ``dm``
+     - ``sd = msb(d) - 15`` (signed, -15 to 13); ``dm = d >> sd``, or ``d << -sd`` when ``sd`` is negative, so ``dm`` has its leading one at bit 15
+   * - ``q``, ``b``, ``qm``
+     - ``q = dm * dm`` (32 bits); ``b`` is bit 31 of ``q``; ``qm = q >> (15 + b)``, with its leading one at bit 15
    * - ``p1``
-     - ``(qm * R) >> 16``
+     - ``(qm * R) >> 16`` (16 bits)
    * - ``p2``
      - ``p1 * K``
+   * - ``E``
+     - ``2 * sd + b - ev + 11`` (signed, -57 to 24)
    * - ``t``
-     - ``p2 << (sq - ev - 4)``, or ``p2 >> (ev - sq + 4)`` when that exponent is negative
+     - ``p2 << E`` when ``E >= 0``, otherwise ``(p2 + 2^(-E - 1)) >> -E``
    * - ``w``
-     - 256 when ``q`` is 0; otherwise ``256 - t`` when ``t < 256``, else 0
+     - 256 when ``d`` is 0; otherwise ``256 - t`` when ``t < 256``, else 0
 
-``t`` approximates ``256 * (K / 16) * d^2 / var``, with ``d`` and ``var`` in
-pixel units, and truncates it, so ``w`` is the weight in Q0.8 rounded up and
-lies in 0 to 256. The clip rules then apply:
+``t`` is ``256 * (K / 16) * D^2 / var`` rounded to the nearest integer, where
+``D = |D9| / 9`` and ``var = A * max(M9, 0) / 9 / 256 + B``, floored at 1, are
+the mean absolute difference and the variance in pixel units. The Newton step
+and the 16-bit mantissas of ``d`` and ``V`` keep its error well below one half,
+so ``w`` is that weight in Q0.8 rounded to the nearest step, except near a tie.
+``w`` lies in 0 to 256. The clip rules then apply:
 
 * the reference weight is 256, or 0 where the reference is clipped;
 * an alternate that is clipped gets weight 0;
