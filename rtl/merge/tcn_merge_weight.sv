@@ -25,9 +25,16 @@ module tcn_merge_weight
 );
 
   localparam int unsigned Stages = WEIGHT_LATENCY;
-  localparam int unsigned ProdDistW = MEAN_IN_W + NINTH_W;
-  localparam int unsigned ShiftW = 7;
-  localparam int unsigned WideW = P2_W + 24;
+  localparam int unsigned LeadW = $clog2(DIST_W);
+  localparam int unsigned FloorExp = $clog2(VAR_FLOOR + 1) - 1;
+  localparam logic [MANT_W-1:0] FloorMant = MANT_W'(VAR_FLOOR << (MANT_W - 1 - FloorExp));
+  localparam logic [ESTIMATE_W:0] NewtonOne = (ESTIMATE_W + 1)'(1) << (ESTIMATE_W - 1);
+  localparam int unsigned HalfW = WEIGHT_W;
+  localparam int unsigned RoundW = P2_W + HalfW;
+  localparam logic signed [EXPONENT_W-1:0] ExponentBias = 11;
+  localparam logic signed [EXPONENT_W-1:0] ExponentKeep = EXPONENT_W'(HalfW - 1);
+  localparam logic signed [EXPONENT_W-1:0] ExponentLost = EXPONENT_W'(int'(HalfW) - 1 - int'(RoundW));
+  localparam logic [RoundW-1:0] PenaltyMax = RoundW'(2 * WEIGHT_ONE - 2);
   localparam logic [WEIGHT_W-1:0] WeightOne = WEIGHT_W'(WEIGHT_ONE);
 
   // fields that ride along with the pixel
@@ -42,7 +49,7 @@ module tcn_merge_weight
   } side_t;
 
   logic [Stages:1] valid_q;
-  side_t [13:1] side_q;
+  side_t [16:1] side_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +105,7 @@ module tcn_merge_weight
     end
   end
 
-  for (genvar s = 2; s <= 13; s++) begin : gen_side_delay
+  for (genvar s = 2; s <= 16; s++) begin : gen_side_delay
     always_ff @(posedge clk_i) begin
       if (valid_q[s-1]) begin
         side_q[s] <= side_q[s-1];
@@ -176,8 +183,8 @@ module tcn_merge_weight
 
   logic signed [SCALED_SUM_W-1:0] ref_scaled_sum_s3;
   logic signed [SCALED_SUM_W-1:0] alt_scaled_sum_s3;
-  logic signed [SCALED_W-1:0] ref_value_q[3:13];
-  logic signed [SCALED_W-1:0] alt_value_q[3:13];
+  logic signed [SCALED_W-1:0] ref_value_q[3:16];
+  logic signed [SCALED_W-1:0] alt_value_q[3:16];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
@@ -189,7 +196,7 @@ module tcn_merge_weight
   end
 
   // scaled values wait for the weight
-  for (genvar s = 4; s <= 13; s++) begin : gen_value_delay
+  for (genvar s = 4; s <= 16; s++) begin : gen_value_delay
     always_ff @(posedge clk_i) begin
       if (valid_q[s-1]) begin
         ref_value_q[s] <= ref_value_q[s-1];
@@ -198,222 +205,342 @@ module tcn_merge_weight
     end
   end
 
-  // absolute difference and reference mean, before the divide by nine
+  // absolute difference, reference mean and noise terms
   logic signed [DIFF_W-1:0] difference;
-  logic [DIFF_W-1:0] magnitude;
-  logic [DIFF_W-1:0] distance_in;
-  logic [MEAN_IN_W-1:0] distance_sat;
-  logic [MEAN_IN_W-1:0] mean_in;
+  logic [DIST_W-1:0] difference_negated;
+  logic [DIST_W-1:0] distance;
+  logic [MEAN_W-1:0] mean;
+  logic [NOISE_W-1:0] noise_a;
+  logic [NOISE_W-1:0] noise_b;
+  logic [NOISE_A9_W-1:0] noise_a9;
+  logic [VAR_FLOOR_W-1:0] noise_floor;
 
   always_comb begin
     difference = DIFF_W'(alt_scaled_sum_s3) - DIFF_W'(ref_scaled_sum_s3);
-    magnitude = (difference < 0) ? DIFF_W'(-difference) : DIFF_W'(difference);
-    distance_in = magnitude >> 8;
-    distance_sat = (distance_in > DIFF_W'({MEAN_IN_W{1'b1}})) ? '1 : MEAN_IN_W'(distance_in);
-    mean_in = (ref_scaled_sum_s3 > 0) ? MEAN_IN_W'(ref_scaled_sum_s3 >>> 8) : '0;
+    difference_negated = DIST_W'(ref_scaled_sum_s3) - DIST_W'(alt_scaled_sum_s3);
+    distance = (difference < 0) ? difference_negated : DIST_W'(difference);
+    mean = (ref_scaled_sum_s3 > 0) ? MEAN_W'(ref_scaled_sum_s3) : '0;
+    noise_a = desc_i.frame[side_q[3].frame].noise_a[side_q[3].channel];
+    noise_b = desc_i.frame[side_q[3].frame].noise_b[side_q[3].channel];
+    noise_a9 = (NOISE_A9_W'(noise_a) << 3) + NOISE_A9_W'(noise_a);
+    // VAR_FLOOR is 2^14 + 2^12 + 2^8
+    noise_floor = (VAR_FLOOR_W'(noise_b) << 14) + (VAR_FLOOR_W'(noise_b) << 12) +
+        (VAR_FLOOR_W'(noise_b) << 8);
   end
 
-  logic [MEAN_IN_W-1:0] distance_s4;
-  logic [MEAN_IN_W-1:0] mean_s4;
+  logic [DIST_W-1:0] distance_s4;
+  logic [MEAN_W-1:0] mean_s4;
+  logic [NOISE_A9_W-1:0] noise_a9_s4;
+  logic [VAR_FLOOR_W-1:0] noise_floor_s4;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      distance_s4 <= distance_sat;
-      mean_s4     <= mean_in;
+      distance_s4    <= distance;
+      mean_s4        <= mean;
+      noise_a9_s4    <= noise_a9;
+      noise_floor_s4 <= noise_floor;
     end
   end
 
-  // divide by nine
-  logic [ProdDistW-1:0] distance_prod_s5;
-  logic [ProdDistW-1:0] mean_prod_s5;
+  // shot noise in two partial products, distance mantissa
+  logic [LeadW-1:0] distance_lead;
+  logic signed [DIST_EXP_W-1:0] distance_exp;
+  logic [MANT_W-1:0] distance_mant;
+
+  always_comb begin
+    distance_lead = '0;
+    for (int b = 0; b < DIST_W; b++) begin
+      if (distance_s4[b]) begin
+        distance_lead = LeadW'(b);
+      end
+    end
+    distance_exp = $signed({1'b0, distance_lead}) - $signed(DIST_EXP_W'(MANT_W - 1));
+    if (distance_exp >= 0) begin
+      distance_mant = MANT_W'(distance_s4 >> distance_exp);
+    end else begin
+      distance_mant = MANT_W'(distance_s4 << (-distance_exp));
+    end
+  end
+
+  logic [SHOT_PART_W-1:0] shot_low_s5;
+  logic [SHOT_PART_W-1:0] shot_high_s5;
+  logic [VAR_FLOOR_W-1:0] noise_floor_s5;
+  logic [MANT_W-1:0] distance_mant_s5;
+  logic signed [DIST_EXP_W-1:0] distance_exp_s5;
+  logic distance_zero_s5;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
-      distance_prod_s5 <= distance_s4 * NINTH_W'(NINTH_Q16);
-      mean_prod_s5     <= mean_s4 * NINTH_W'(NINTH_Q16);
+      shot_low_s5      <= noise_a9_s4 * mean_s4[MEAN_SPLIT_W-1:0];
+      shot_high_s5     <= noise_a9_s4 * mean_s4[MEAN_W-1:MEAN_SPLIT_W];
+      noise_floor_s5   <= noise_floor_s4;
+      distance_mant_s5 <= distance_mant;
+      distance_exp_s5  <= distance_exp;
+      distance_zero_s5 <= (distance_s4 == '0);
     end
   end
 
-  function automatic logic [LEVEL_W-1:0] level_sat(logic [ProdDistW-1:0] product);
-    logic [ProdDistW-1:0] level;
-    level = product >> 16;
-    return (level > ProdDistW'({LEVEL_W{1'b1}})) ? '1 : LEVEL_W'(level);
-  endfunction
+  // variance, square of the distance mantissa
+  logic [VAR_W-1:0] variance;
 
-  logic [LEVEL_W-1:0] distance_s6;
-  logic [LEVEL_W-1:0] mean_s6;
-  logic [NOISE_W-1:0] noise_a_s6;
+  // the high part is weighted by 2^14, so the floor shift by 8 splits exactly over
+  // the two parts
+  assign variance = (VAR_W'(shot_high_s5) << (MEAN_SPLIT_W - 8)) + VAR_W'(shot_low_s5 >> 8) +
+      VAR_W'(noise_floor_s5);
+
+  logic [VAR_W-1:0] variance_s6;
+  logic [SQUARE_W-1:0] square_s6;
+  logic signed [DIST_EXP_W-1:0] distance_exp_s6;
+  logic distance_zero_s6;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      distance_s6 <= level_sat(distance_prod_s5);
-      mean_s6     <= level_sat(mean_prod_s5);
-      noise_a_s6  <= desc_i.frame[side_q[5].frame].noise_a[side_q[5].channel];
+      variance_s6      <= variance;
+      square_s6        <= distance_mant_s5 * distance_mant_s5;
+      distance_exp_s6  <= distance_exp_s5;
+      distance_zero_s6 <= distance_zero_s5;
     end
   end
 
-  // square of the distance, noise variance
-  logic [PRODUCT_W-1:0] square_s7;
-  logic [PRODUCT_W-1:0] shot_s7;
+  // variance mantissa, square mantissa
+  logic [VAR_EXP_W-1:0] variance_lead;
+  logic [VAR_EXP_W-1:0] variance_exp;
+  logic [MANT_W-1:0] variance_mant;
+  logic [MANT_W-1:0] square_mant;
+
+  // a variance at or above the floor has its leading one at bit 14 or higher, so one
+  // right shift of its double gives every mantissa
+  always_comb begin
+    variance_lead = '0;
+    for (int b = 0; b < VAR_W; b++) begin
+      if (variance_s6[b]) begin
+        variance_lead = VAR_EXP_W'(b);
+      end
+    end
+    if (variance_s6 < VAR_W'(VAR_FLOOR)) begin
+      variance_exp  = VAR_EXP_W'(FloorExp);
+      variance_mant = FloorMant;
+    end else begin
+      variance_exp  = variance_lead;
+      variance_mant = MANT_W'({variance_s6, 1'b0} >> (variance_lead - VAR_EXP_W'(FloorExp)));
+    end
+    square_mant = square_s6[SQUARE_W-1] ? square_s6[SQUARE_W-1-:MANT_W] :
+        square_s6[SQUARE_W-2-:MANT_W];
+  end
+
+  logic [MANT_W-1:0] variance_mant_s7;
+  logic [VAR_EXP_W-1:0] variance_exp_s7;
+  logic [MANT_W-1:0] square_mant_s7;
+  logic square_carry_s7;
+  logic signed [DIST_EXP_W-1:0] distance_exp_s7;
+  logic distance_zero_s7;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      square_s7 <= distance_s6 * distance_s6;
-      shot_s7   <= noise_a_s6 * mean_s6;
+      variance_mant_s7 <= variance_mant;
+      variance_exp_s7  <= variance_exp;
+      square_mant_s7   <= square_mant;
+      square_carry_s7  <= square_s6[SQUARE_W-1];
+      distance_exp_s7  <= distance_exp_s6;
+      distance_zero_s7 <= distance_zero_s6;
     end
   end
 
-  logic [VAR_W-1:0] variance;
+  // reciprocal seed, exponent of the penalty
+  logic [RECIP_W-1:0] recip_seed;
+  logic signed [EXPONENT_W-1:0] exponent;
+  logic [ROUND_SHIFT_W-1:0] round_shift;
 
+  tcn_recip_table u_recip_table (
+      .index_i(variance_mant_s7[MANT_W-2-:8]),
+      .value_o(recip_seed)
+  );
+
+  // the penalty is shifted right by 8 - E from a copy 9 bits up, so the bit below
+  // the last one kept rounds it. Shifts past the width leave zero and a penalty
+  // 9 bits up already saturates, so the shift is limited to 0 to the width.
   always_comb begin
-    variance = VAR_W'(shot_s7 >> 8) + VAR_W'(desc_i.frame[side_q[7].frame].noise_b[side_q[7].channel]);
-    if (variance == '0) begin
-      variance = VAR_W'(1);
+    exponent = (EXPONENT_W'(distance_exp_s7) <<< 1) + $signed(EXPONENT_W'(square_carry_s7)) -
+        $signed(EXPONENT_W'(variance_exp_s7)) + ExponentBias;
+    if (exponent > ExponentKeep) begin
+      round_shift = '0;
+    end else if (exponent < ExponentLost) begin
+      round_shift = ROUND_SHIFT_W'(RoundW);
+    end else begin
+      round_shift = ROUND_SHIFT_W'(ExponentKeep - exponent);
     end
   end
 
-  logic [VAR_W-1:0] variance_s8;
-  logic [PRODUCT_W-1:0] square_s8;
+  logic [RECIP_W-1:0] recip_seed_s8;
+  logic [MANT_W-1:0] variance_mant_s8;
+  logic [MANT_W-1:0] square_mant_s8;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s8;
+  logic distance_zero_s8;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      variance_s8 <= variance;
-      square_s8   <= square_s7;
+      recip_seed_s8    <= recip_seed;
+      variance_mant_s8 <= variance_mant_s7;
+      square_mant_s8   <= square_mant_s7;
+      round_shift_s8   <= round_shift;
+      distance_zero_s8 <= distance_zero_s7;
     end
   end
 
-  // leading ones of the variance and the square
-  logic [EXP_POS_W-1:0] variance_lead;
-  logic [EXP_POS_W-1:0] square_lead;
-  logic signed [ShiftW-1:0] square_shift;
-  logic [7:0] recip_index;
-  logic [LEVEL_W-1:0] square_mant;
-
-  function automatic logic [EXP_POS_W-1:0] lead_one(logic [PRODUCT_W-1:0] value);
-    logic [EXP_POS_W-1:0] position;
-    position = '0;
-    for (int b = 0; b < PRODUCT_W; b++) begin
-      if (value[b]) begin
-        position = EXP_POS_W'(b);
-      end
-    end
-    return position;
-  endfunction
-
-  always_comb begin
-    variance_lead = lead_one(PRODUCT_W'(variance_s8));
-    square_lead   = lead_one(square_s8);
-    recip_index   = 8'({variance_s8, 8'b0} >> variance_lead);
-    square_shift  = $signed({2'b0, square_lead}) - ShiftW'(LEVEL_W - 1);
-    if (square_shift >= 0) begin
-      square_mant = LEVEL_W'(square_s8 >> square_shift);
-    end else begin
-      square_mant = LEVEL_W'(square_s8 << (-square_shift));
-    end
-  end
-
-  logic [7:0] recip_index_s9;
-  logic [LEVEL_W-1:0] square_mant_s9;
-  logic signed [ShiftW-1:0] exponent_s9;
-  logic square_zero_s9;
+  // newton step on the reciprocal
+  logic [ESTIMATE_W-1:0] estimate_s9;
+  logic [RECIP_W-1:0] recip_seed_s9;
+  logic [MANT_W-1:0] square_mant_s9;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s9;
+  logic distance_zero_s9;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[8]) begin
-      recip_index_s9 <= recip_index;
-      square_mant_s9 <= square_mant;
-      exponent_s9    <= square_shift - $signed({2'b0, variance_lead}) + ShiftW'(4);
-      square_zero_s9 <= (square_s8 == '0);
+      estimate_s9      <= variance_mant_s8 * recip_seed_s8;
+      recip_seed_s9    <= recip_seed_s8;
+      square_mant_s9   <= square_mant_s8;
+      round_shift_s9   <= round_shift_s8;
+      distance_zero_s9 <= distance_zero_s8;
     end
   end
 
-  // reciprocal of the variance
-  logic [RECIP_W-1:0] recip;
-
-  tcn_recip_table u_recip_table (
-      .index_i(recip_index_s9),
-      .value_o(recip)
-  );
-
-  logic [RECIP_W-1:0] recip_s10;
-  logic [LEVEL_W-1:0] square_mant_s10;
-  logic signed [ShiftW-1:0] exponent_s10;
-  logic square_zero_s10;
+  // the error of the seed lies within +/-2^22 for every mantissa, so only its
+  // low bits are kept
+  logic signed [NEWTON_ERROR_W-1:0] newton_error_s10;
+  logic [RECIP_W-1:0] recip_seed_s10;
+  logic [MANT_W-1:0] square_mant_s10;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s10;
+  logic distance_zero_s10;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[9]) begin
-      recip_s10       <= recip;
-      square_mant_s10 <= square_mant_s9;
-      exponent_s10    <= exponent_s9;
-      square_zero_s10 <= square_zero_s9;
+      newton_error_s10  <= NEWTON_ERROR_W'(NewtonOne - {1'b0, estimate_s9});
+      recip_seed_s10    <= recip_seed_s9;
+      square_mant_s10   <= square_mant_s9;
+      round_shift_s10   <= round_shift_s9;
+      distance_zero_s10 <= distance_zero_s9;
     end
   end
 
-  logic [PRODUCT_W-1:0] ratio_full;
-  logic [LEVEL_W-1:0] ratio_s11;
-  logic [K_W-1:0] strength_s11;
-  logic signed [ShiftW-1:0] exponent_s11;
-  logic square_zero_s11;
+  logic signed [RECIP_W+NEWTON_ERROR_W:0] newton_product;
 
-  assign ratio_full = square_mant_s10 * recip_s10;
+  assign newton_product = $signed({1'b0, recip_seed_s10}) * newton_error_s10;
+
+  logic signed [NEWTON_FIX_W-1:0] newton_fix_s11;
+  logic [RECIP_W-1:0] recip_seed_s11;
+  logic [MANT_W-1:0] square_mant_s11;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s11;
+  logic distance_zero_s11;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[10]) begin
-      ratio_s11       <= LEVEL_W'(ratio_full >> LEVEL_W);
-      strength_s11    <= desc_i.k;
-      exponent_s11    <= exponent_s10;
-      square_zero_s11 <= square_zero_s10;
+      newton_fix_s11    <= NEWTON_FIX_W'(newton_product >>> (ESTIMATE_W - 1));
+      recip_seed_s11    <= recip_seed_s10;
+      square_mant_s11   <= square_mant_s10;
+      round_shift_s11   <= round_shift_s10;
+      distance_zero_s11 <= distance_zero_s10;
+    end
+  end
+
+  logic signed [RECIP_W-1:0] newton_fix_wide;
+
+  assign newton_fix_wide = RECIP_W'(newton_fix_s11);
+
+  logic [RECIP_W-1:0] recip_s12;
+  logic [MANT_W-1:0] square_mant_s12;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s12;
+  logic distance_zero_s12;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[11]) begin
+      recip_s12         <= recip_seed_s11 + newton_fix_wide;
+      square_mant_s12   <= square_mant_s11;
+      round_shift_s12   <= round_shift_s11;
+      distance_zero_s12 <= distance_zero_s11;
+    end
+  end
+
+  // ratio of the square to the variance
+  logic [SQUARE_W-1:0] ratio_full;
+
+  assign ratio_full = square_mant_s12 * recip_s12;
+
+  logic [P1_W-1:0] ratio_s13;
+  logic [K_W-1:0] strength_s13;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s13;
+  logic distance_zero_s13;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[12]) begin
+      ratio_s13         <= P1_W'(ratio_full >> MANT_W);
+      strength_s13      <= desc_i.k;
+      round_shift_s13   <= round_shift_s12;
+      distance_zero_s13 <= distance_zero_s12;
     end
   end
 
   // strength
-  logic [P2_W-1:0] penalty_s12;
-  logic signed [ShiftW-1:0] exponent_s12;
-  logic square_zero_s12;
+  logic [P2_W-1:0] penalty_s14;
+  logic [ROUND_SHIFT_W-1:0] round_shift_s14;
+  logic distance_zero_s14;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[11]) begin
-      penalty_s12     <= ratio_s11 * strength_s11;
-      exponent_s12    <= exponent_s11;
-      square_zero_s12 <= square_zero_s11;
+    if (valid_q[13]) begin
+      penalty_s14       <= ratio_s13 * strength_s13;
+      round_shift_s14   <= round_shift_s13;
+      distance_zero_s14 <= distance_zero_s13;
     end
   end
 
-  // weight and clip rules
-  logic [WideW-1:0] penalty_wide;
+  // penalty scaled to twice its final size
+  logic [RoundW-1:0] penalty_double;
+
+  assign penalty_double = {penalty_s14, HalfW'(0)} >> round_shift_s14;
+
+  logic [HalfW-1:0] penalty_double_s15;
+  logic penalty_over_s15;
+  logic distance_zero_s15;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[14]) begin
+      penalty_double_s15 <= penalty_double[HalfW-1:0];
+      penalty_over_s15   <= (penalty_double > PenaltyMax);
+      distance_zero_s15  <= distance_zero_s14;
+    end
+  end
+
+  // rounded penalty, weight and clip rules
+  logic [WEIGHT_W-1:0] penalty;
   logic [WEIGHT_W-1:0] raw_weight;
   logic [WEIGHT_W-1:0] alt_weight;
   logic [WEIGHT_W-1:0] ref_weight;
 
   always_comb begin
-    if (exponent_s12 >= 0) begin
-      penalty_wide = WideW'(penalty_s12) << exponent_s12;
-    end else begin
-      penalty_wide = WideW'(penalty_s12) >> (-exponent_s12);
-    end
-    if (square_zero_s12) begin
+    penalty = WEIGHT_W'(({1'b0, penalty_double_s15} + 1'b1) >> 1);
+    if (distance_zero_s15) begin
       raw_weight = WeightOne;
-    end else if (|penalty_wide[WideW-1:8]) begin
+    end else if (penalty_over_s15) begin
       raw_weight = '0;
     end else begin
-      raw_weight = WeightOne - WEIGHT_W'(penalty_wide[7:0]);
+      raw_weight = WeightOne - penalty;
     end
-    ref_weight = side_q[12].ref_clipped ? '0 : WeightOne;
-    if (side_q[12].alt_clipped) begin
+    ref_weight = side_q[15].ref_clipped ? '0 : WeightOne;
+    if (side_q[15].alt_clipped) begin
       alt_weight = '0;
-    end else if (side_q[12].ref_clipped) begin
+    end else if (side_q[15].ref_clipped) begin
       alt_weight = WeightOne;
     end else begin
       alt_weight = raw_weight;
     end
   end
 
-  logic [WEIGHT_W-1:0] alt_weight_s13;
-  logic [WEIGHT_W-1:0] ref_weight_s13;
+  logic [WEIGHT_W-1:0] alt_weight_s16;
+  logic [WEIGHT_W-1:0] ref_weight_s16;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[12]) begin
-      alt_weight_s13 <= alt_weight;
-      ref_weight_s13 <= ref_weight;
+    if (valid_q[15]) begin
+      alt_weight_s16 <= alt_weight;
+      ref_weight_s16 <= ref_weight;
     end
   end
 
@@ -422,37 +549,37 @@ module tcn_merge_weight
   logic signed [CONTRIB_W-1:0] ref_product;
 
   always_comb begin
-    if (alt_weight_s13[8]) begin
-      alt_product = CONTRIB_W'(alt_value_q[13]) <<< 8;
+    if (alt_weight_s16[8]) begin
+      alt_product = CONTRIB_W'(alt_value_q[16]) <<< 8;
     end else begin
-      alt_product = CONTRIB_W'(alt_value_q[13] * $signed({1'b0, alt_weight_s13[7:0]}));
+      alt_product = CONTRIB_W'(alt_value_q[16] * $signed({1'b0, alt_weight_s16[7:0]}));
     end
-    ref_product = ref_weight_s13[8] ? (CONTRIB_W'(ref_value_q[13]) <<< 8) : '0;
+    ref_product = ref_weight_s16[8] ? (CONTRIB_W'(ref_value_q[16]) <<< 8) : '0;
   end
 
-  logic signed [CONTRIB_W-1:0] alt_product_s14;
-  logic signed [CONTRIB_W-1:0] ref_product_s14;
-  logic [WEIGHT_W-1:0] alt_weight_s14;
-  logic [WEIGHT_W-1:0] ref_weight_s14;
-  logic signed [SCALED_W-1:0] ref_value_s14;
-  logic signed [SCALED_W-1:0] alt_value_s14;
-  logic first_pass_s14;
-  logic ref_best_s14;
-  logic alt_best_s14;
-  logic ref_clipped_s14;
+  logic signed [CONTRIB_W-1:0] alt_product_s17;
+  logic signed [CONTRIB_W-1:0] ref_product_s17;
+  logic [WEIGHT_W-1:0] alt_weight_s17;
+  logic [WEIGHT_W-1:0] ref_weight_s17;
+  logic signed [SCALED_W-1:0] ref_value_s17;
+  logic signed [SCALED_W-1:0] alt_value_s17;
+  logic first_pass_s17;
+  logic ref_best_s17;
+  logic alt_best_s17;
+  logic ref_clipped_s17;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[13]) begin
-      first_pass_s14  <= side_q[13].first_pass;
-      ref_best_s14    <= side_q[13].ref_best;
-      alt_best_s14    <= side_q[13].alt_best;
-      ref_clipped_s14 <= side_q[13].ref_clipped;
-      alt_product_s14 <= alt_product;
-      ref_product_s14 <= ref_product;
-      alt_weight_s14  <= alt_weight_s13;
-      ref_weight_s14  <= ref_weight_s13;
-      ref_value_s14   <= ref_value_q[13];
-      alt_value_s14   <= alt_value_q[13];
+    if (valid_q[16]) begin
+      first_pass_s17  <= side_q[16].first_pass;
+      ref_best_s17    <= side_q[16].ref_best;
+      alt_best_s17    <= side_q[16].alt_best;
+      ref_clipped_s17 <= side_q[16].ref_clipped;
+      alt_product_s17 <= alt_product;
+      ref_product_s17 <= ref_product;
+      alt_weight_s17  <= alt_weight_s16;
+      ref_weight_s17  <= ref_weight_s16;
+      ref_value_s17   <= ref_value_q[16];
+      alt_value_s17   <= alt_value_q[16];
     end
   end
 
@@ -460,21 +587,21 @@ module tcn_merge_weight
   tcn_contrib_t contrib;
 
   always_comb begin
-    contrib.sum  = ACC_W'(alt_product_s14);
-    contrib.wsum = WSUM_W'(alt_weight_s14);
-    if (first_pass_s14) begin
-      contrib.sum  = contrib.sum + ACC_W'(ref_product_s14);
-      contrib.wsum = contrib.wsum + WSUM_W'(ref_weight_s14);
+    contrib.sum  = ACC_W'(alt_product_s17);
+    contrib.wsum = WSUM_W'(alt_weight_s17);
+    if (first_pass_s17) begin
+      contrib.sum  = contrib.sum + ACC_W'(ref_product_s17);
+      contrib.wsum = contrib.wsum + WSUM_W'(ref_weight_s17);
     end
-    contrib.fallback_valid = alt_best_s14 || (first_pass_s14 && ref_best_s14);
-    contrib.fallback = (first_pass_s14 && ref_best_s14) ? ref_value_s14 : alt_value_s14;
+    contrib.fallback_valid = alt_best_s17 || (first_pass_s17 && ref_best_s17);
+    contrib.fallback = (first_pass_s17 && ref_best_s17) ? ref_value_s17 : alt_value_s17;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[14]) begin
+    if (valid_q[17]) begin
       contrib_o     <= contrib;
-      alt_weight_o  <= alt_weight_s14;
-      ref_clipped_o <= ref_clipped_s14;
+      alt_weight_o  <= alt_weight_s17;
+      ref_clipped_o <= ref_clipped_s17;
     end
   end
 
