@@ -56,6 +56,42 @@ module tb_merge;
       .mg_ow_stats_o      (stats)
   );
 
+  // the weight pipeline alone, for points the windows of a job rarely reach
+  tcn_desc_t                                  point_desc = '0;
+  logic                                       point_burst = 1'b0;
+  logic                                       point_valid = 1'b0;
+  logic                        [ FRAME_W-1:0] point_frame = '0;
+  logic                        [         1:0] point_channel = '0;
+  tcn_merge_pkg::tcn_taps_t                   point_ref_taps = '0;
+  tcn_merge_pkg::tcn_taps_t                   point_alt_taps = '0;
+  logic                                       point_out_valid;
+  logic                        [WEIGHT_W-1:0] point_weight;
+  logic                                       point_ref_clipped;
+  // verilator lint_off UNUSEDSIGNAL
+  // the contribution is checked through the merge
+  tcn_merge_pkg::tcn_contrib_t                point_contrib;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tcn_merge_weight u_point (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .flush_i      (1'b0),
+      .desc_i       (point_desc),
+      .burst_i      (point_burst),
+      .valid_i      (point_valid),
+      .frame_i      (point_frame),
+      .channel_i    (point_channel),
+      .first_pass_i (1'b0),
+      .ref_best_i   (1'b0),
+      .alt_best_i   (1'b0),
+      .ref_taps_i   (point_ref_taps),
+      .alt_taps_i   (point_alt_taps),
+      .valid_o      (point_out_valid),
+      .alt_weight_o (point_weight),
+      .ref_clipped_o(point_ref_clipped),
+      .contrib_o    (point_contrib)
+  );
+
   // job settings used by the model
   tcn_desc_t desc;
   int window_px[MAX_FRAMES][Win][Win];
@@ -133,21 +169,69 @@ module tb_merge;
     return (raw + black[frame][channel] - int'(desc.pedestal)) > int'(desc.clip);
   endfunction
 
-  function automatic longint noise_weight(int frame, int wy, int wx, int channel);
-    longint diff9;
-    longint mean9;
+  // weight table, with the intermediate values that directed points aim at
+  typedef struct {
     longint d;
-    longint m;
     longint variance;
+    int ev;
+    int exponent;
+    longint t;
+    bit tie;
+    int w;
+  } weight_trace_t;
+
+  function automatic weight_trace_t table_weight(longint diff9, longint mean9, longint a, longint b,
+                                                 longint k);
+    weight_trace_t trace;
+    longint vm;
+    longint r0;
+    longint g;
+    longint r;
+    longint sd;
+    longint dm;
     longint q;
-    longint ev;
-    longint index;
-    longint sq;
+    longint carry;
     longint qm;
     longint p1;
     longint p2;
-    longint exponent;
-    longint t;
+    longint half;
+    trace = '{default: 0};
+    trace.d = (diff9 < 0) ? -diff9 : diff9;
+    trace.variance = ((9 * a * ((mean9 > 0) ? mean9 : 0)) >> 8) + 20736 * b;
+    if (trace.variance < 20736) trace.variance = 20736;
+    trace.ev = msb(trace.variance);
+    if (trace.ev >= 15) vm = trace.variance >> (trace.ev - 15);
+    else vm = trace.variance << (15 - trace.ev);
+    r0 = recip((vm >> 7) & 255);
+    g  = (64'sd1 << 31) - vm * r0;
+    r  = r0 + ((r0 * g) >>> 31);
+    if (trace.d == 0) begin
+      trace.w = 256;
+      return trace;
+    end
+    sd = msb(trace.d) - 15;
+    dm = (sd >= 0) ? (trace.d >> sd) : (trace.d << (-sd));
+    q = dm * dm;
+    carry = (q >> 31) & 1;
+    qm = q >> (15 + carry);
+    p1 = (qm * r) >> 16;
+    p2 = p1 * k;
+    trace.exponent = int'(2 * sd + carry - trace.ev + 11);
+    if (trace.exponent >= 0) begin
+      trace.t = p2 << trace.exponent;
+    end else begin
+      half = 64'sd1 << (-trace.exponent - 1);
+      trace.t = (p2 + half) >> (-trace.exponent);
+      trace.tie = ((p2 & (2 * half - 1)) == half);
+    end
+    trace.w = (trace.t < 256) ? int'(256 - trace.t) : 0;
+    return trace;
+  endfunction
+
+  function automatic longint noise_weight(int frame, int wy, int wx, int channel);
+    longint diff9;
+    longint mean9;
+    weight_trace_t trace;
     int r;
     r = desc.ref_index;
     diff9 = 0;
@@ -158,25 +242,14 @@ module tb_merge;
         mean9 += scaled(r, window_px[r][wy+a][wx+b]);
       end
     end
-    if (diff9 < 0) diff9 = -diff9;
-    if (mean9 < 0) mean9 = 0;
-    d = ((diff9 >> 8) * 7282) >> 16;
-    if (d > 65535) d = 65535;
-    m = ((mean9 >> 8) * 7282) >> 16;
-    if (m > 65535) m = 65535;
-    variance = ((longint'(noise_a[frame][channel]) * m) >> 8) + longint'(noise_b[frame][channel]);
-    if (variance < 1) variance = 1;
-    q = d * d;
-    if (q == 0) return 256;
-    ev = msb(variance);
-    index = ((variance << 8) >> ev) & 255;
-    sq = msb(q) - 15;
-    qm = (sq >= 0) ? (q >> sq) : (q << (-sq));
-    p1 = (qm * recip(index)) >> 16;
-    p2 = p1 * longint'(desc.k);
-    exponent = sq - ev + 4;
-    t = (exponent >= 0) ? (p2 << exponent) : (p2 >> (-exponent));
-    return (t < 256) ? 256 - t : 0;
+    trace = table_weight(
+        diff9,
+        mean9,
+        longint'(noise_a[frame][channel]),
+        longint'(noise_b[frame][channel]),
+        longint'(desc.k)
+    );
+    return longint'(trace.w);
   endfunction
 
   function automatic int fallback_frame();
@@ -782,6 +855,295 @@ module tb_merge;
     $display("%-28s after %0d cycles: %0s", "flush", delay, idle ? "ok" : "FAILED");
   endtask
 
+  // weight points on the pipeline alone
+  typedef struct {
+    int weight;
+    bit ref_clipped;
+    longint diff9;
+    longint mean9;
+  } point_expect_t;
+
+  point_expect_t point_queue[$];
+  int unsigned points_checked = 0;
+  int unsigned points_partial = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && point_out_valid) begin
+      if (point_queue.size() == 0) begin
+        fail("unexpected weight point");
+      end else begin
+        point_expect_t want;
+        want = point_queue.pop_front();
+        points_checked++;
+        if (want.weight > 0 && want.weight < 256) points_partial++;
+        if (point_weight != WEIGHT_W'(want.weight) || point_ref_clipped != want.ref_clipped) begin
+          fail($sformatf(
+               "weight point D9 %0d M9 %0d: weight %0d clipped %0d, expected %0d %0d",
+               want.diff9,
+               want.mean9,
+               point_weight,
+               point_ref_clipped,
+               want.weight,
+               want.ref_clipped
+               ));
+        end
+      end
+    end
+  end
+
+  function automatic int point_gain(int frame);
+    return point_burst ? 256 : int'(point_desc.frame[frame].gain);
+  endfunction
+
+  // expected weight of the taps on the inputs, with the clip rules
+  function automatic point_expect_t point_model(output weight_trace_t trace);
+    point_expect_t want;
+    int r;
+    int f;
+    int c;
+    bit alt_clip;
+    r = point_desc.ref_index;
+    f = point_frame;
+    c = point_channel;
+    want.diff9 = 0;
+    want.mean9 = 0;
+    for (int t = 0; t < 9; t++) begin
+      longint ref_value;
+      longint alt_value;
+      ref_value = longint'(int'(point_ref_taps[t]) - int'(point_desc.pedestal)) * point_gain(r);
+      alt_value = longint'(int'(point_alt_taps[t]) - int'(point_desc.pedestal)) * point_gain(f);
+      want.diff9 += alt_value - ref_value;
+      want.mean9 += ref_value;
+    end
+    trace = table_weight(
+        want.diff9,
+        want.mean9,
+        longint'(point_desc.frame[f].noise_a[c]),
+        longint'(point_desc.frame[f].noise_b[c]),
+        longint'(point_desc.k)
+    );
+    want.ref_clipped = (int'(point_ref_taps[4]) + int'(point_desc.frame[r].black[c]) -
+                        int'(point_desc.pedestal)) > int'(point_desc.clip);
+    alt_clip = (int'(point_alt_taps[4]) + int'(point_desc.frame[f].black[c]) -
+                int'(point_desc.pedestal)) > int'(point_desc.clip);
+    if (alt_clip) want.weight = 0;
+    else if (want.ref_clipped) want.weight = 256;
+    else want.weight = trace.w;
+    return want;
+  endfunction
+
+  // one valid cycle with the current inputs
+  task automatic point_issue();
+    weight_trace_t trace;
+    point_queue.push_back(point_model(trace));
+    point_valid = 1'b1;
+    @(negedge clk);
+    point_valid = 1'b0;
+  endtask
+
+  task automatic point_drain();
+    repeat (tcn_merge_pkg::WEIGHT_LATENCY + 4) @(negedge clk);
+    if (point_queue.size() != 0) fail("weight points outstanding");
+  endtask
+
+  // spread a sum of s - PEDESTAL over the nine taps
+  function automatic tcn_merge_pkg::tcn_taps_t spread(int pedestal, longint sum);
+    tcn_merge_pkg::tcn_taps_t taps;
+    longint share;
+    for (int t = 0; t < 9; t++) begin
+      if (sum >= 0) share = (sum > 4095 - pedestal) ? 4095 - pedestal : sum;
+      else share = (sum < -pedestal) ? -pedestal : sum;
+      taps[t] = PIX_W'(pedestal + share);
+      sum -= share;
+    end
+    if (sum != 0) $fatal(1, "tap sum out of range");
+    return taps;
+  endfunction
+
+  task automatic point_desc_plain(int pedestal, int k);
+    point_desc = '0;
+    point_desc.pedestal = PIX_W'(pedestal);
+    point_desc.clip = PIX_W'(4095);
+    point_desc.k = K_W'(k);
+    for (int f = 0; f < MAX_FRAMES; f++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        point_desc.frame[f].black[c] = PIX_W'(pedestal);
+      end
+    end
+  endtask
+
+  localparam longint NineSumMax = 64'sd9 * 4095 * 4095;
+
+  string point_name;
+  weight_trace_t point_trace;
+  point_expect_t point_want;
+  int point_count = 0;
+  bit [2:0] point_ties = '0;
+
+  // one directed point from the sums of s - PEDESTAL over the taps of each frame
+  task automatic weight_point(string name, int pedestal, int ref_gain, int alt_gain,
+                              longint ref_sum, longint alt_sum, int noise_a, int noise_b, int k);
+    point_name = name;
+    point_desc_plain(pedestal, k);
+    point_desc.ref_index = FRAME_W'(point_count % MAX_FRAMES);
+    point_frame = FRAME_W'((point_count + 3) % MAX_FRAMES);
+    point_channel = 2'(point_count);
+    point_burst = 1'b0;
+    point_desc.frame[point_desc.ref_index].gain = GAIN_W'(ref_gain);
+    point_desc.frame[point_frame].gain = GAIN_W'(alt_gain);
+    point_desc.frame[point_frame].noise_a[point_channel] = NOISE_W'(noise_a);
+    point_desc.frame[point_frame].noise_b[point_channel] = NOISE_W'(noise_b);
+    point_ref_taps = spread(pedestal, ref_sum);
+    point_alt_taps = spread(pedestal, alt_sum);
+    point_want = point_model(point_trace);
+    if (point_trace.tie && point_trace.t >= 255 && point_trace.t <= 257) begin
+      point_ties[point_trace.t-255] = 1'b1;
+    end
+    point_count++;
+    point_issue();
+    point_drain();
+    $display("%-28s D9 %0d M9 %0d E %0d t %0d: weight %0d", name, point_want.diff9,
+             point_want.mean9, point_trace.exponent, point_trace.t, point_want.weight);
+  endtask
+
+  // the model itself must reach what the point aims at
+  task automatic aim(bit reached);
+    if (!reached) begin
+      fail($sformatf(
+           "point %s reaches d %0d V %0d ev %0d E %0d t %0d",
+           point_name,
+           point_trace.d,
+           point_trace.variance,
+           point_trace.ev,
+           point_trace.exponent,
+           point_trace.t
+           ));
+    end
+  endtask
+
+  task automatic run_weight_points();
+    int start_errors;
+    start_errors = errors;
+    point_ties   = '0;
+    point_count  = 0;
+
+    weight_point("d = 0", 64, 300, 300, 5000, 5000, 1000, 10, 100);
+    aim(point_trace.d == 0 && point_want.weight == 256);
+    weight_point("d = 1", 64, 256, 257, 1, 1, 0, 1, 255);
+    aim(point_trace.d == 1 && point_trace.variance == 20736 && point_trace.exponent == -33);
+    weight_point("d largest, M9 negative", 4095, 4095, 4095, -9 * 4095, 0, 65535, 65535, 255);
+    aim(point_trace.d == NineSumMax && point_want.mean9 < 0);
+    aim(point_trace.variance == 20736 * 65535);
+
+    // a scaled value lies within +/-4095 * 4095, so d stays below 9 * 2^24 and E reaches 21
+    // at most, short of the 24 that bounds the table's range
+    weight_point("d largest, E largest, K = 0", 0, 4095, 4095, 0, 9 * 4095, 0, 0, 0);
+    aim(point_trace.d == NineSumMax && point_trace.exponent == 21 && point_trace.t == 0);
+    weight_point("d largest, E largest, K = 1", 0, 4095, 4095, 0, 9 * 4095, 0, 1, 1);
+    aim(point_trace.d == NineSumMax && point_trace.exponent == 21 && point_want.weight == 0);
+
+    weight_point("V floored", 2048, 256, 256, 100, 105, 5, 0, 16);
+    aim(point_trace.variance == 20736 && point_want.mean9 == 25600 && point_trace.t == 79);
+    weight_point("V at the floor from A", 2048, 256, 256, 9, 14, 256, 0, 16);
+    aim(point_trace.variance == 20736 && point_want.mean9 == 2304 && point_trace.t == 79);
+    weight_point("V at the floor from B", 2048, 256, 256, 9, 14, 0, 1, 16);
+    aim(point_trace.variance == 20736 && point_trace.t == 79);
+    weight_point("V largest", 0, 4095, 4095, 9 * 4095, 9 * 4095 - 1, 65535, 65535, 255);
+    aim(point_want.mean9 == NineSumMax && point_trace.ev == 38);
+    weight_point("E smallest", 0, 4095, 4094, 36845, 36854, 65535, 65535, 255);
+    aim(point_trace.d == 1 && point_trace.exponent == -57);
+
+    weight_point("t = 255, a tie", 2048, 1, 1, 0, 6078, 0, 7, 16);
+    aim(point_trace.t == 255 && point_trace.tie && point_want.weight == 1);
+    weight_point("t = 256, a tie", 2048, 1, 1, 0, 6090, 0, 7, 16);
+    aim(point_trace.t == 256 && point_trace.tie && point_want.weight == 0);
+    weight_point("t = 257, a tie", 2048, 1, 1, 0, 5157, 0, 5, 16);
+    aim(point_trace.t == 257 && point_trace.tie && point_want.weight == 0);
+    weight_point("t = 255 from 255.25", 2048, 1, 1, 0, 815, 0, 2, 255);
+    aim(point_trace.t == 255 && !point_trace.tie && point_want.weight == 1);
+
+    weight_point("K = 0", 2048, 256, 256, 500, 900, 300, 20, 0);
+    aim(point_trace.d != 0 && point_want.weight == 256);
+    weight_point("K = 255", 2048, 256, 256, 500, 520, 300, 20, 255);
+    aim(point_want.weight > 0 && point_want.weight < 256);
+
+    if (point_ties != 3'b111) fail("a tie at t = 255, 256 or 257 was not reached");
+    $display("%-28s %0d points: %0s", "directed weight points", point_count,
+             (errors == start_errors) ? "ok" : "FAILED");
+  endtask
+
+  // random points, a few batches of one descriptor each, with gaps between points
+  task automatic run_weight_random(int batches, int per_batch);
+    int start_errors;
+    int partial_start;
+    start_errors  = errors;
+    partial_start = points_partial;
+    for (int n = 0; n < batches; n++) begin
+      point_desc = '0;
+      point_burst = ($urandom() % 4 == 0);
+      point_desc.pedestal = PIX_W'(($urandom() % 2) ? $urandom() % 256 : $urandom() % 4096);
+      point_desc.clip = PIX_W'(($urandom() % 4 == 0) ? 2000 + $urandom() % 2096 : 4095);
+      case ($urandom() % 4)
+        0: point_desc.k = '0;
+        1: point_desc.k = '1;
+        default: point_desc.k = K_W'($urandom());
+      endcase
+      point_desc.ref_index = FRAME_W'($urandom());
+      for (int f = 0; f < MAX_FRAMES; f++) begin
+        case ($urandom() % 4)
+          0: point_desc.frame[f].gain = GAIN_W'(256);
+          1: point_desc.frame[f].gain = GAIN_W'(1 + $urandom() % 64);
+          2: point_desc.frame[f].gain = GAIN_W'(4032 + $urandom() % 64);
+          default: point_desc.frame[f].gain = GAIN_W'(1 + $urandom() % 4095);
+        endcase
+        for (int c = 0; c < CHANNELS; c++) begin
+          point_desc.frame[f].black[c] = PIX_W'($urandom() % 4096);
+          case ($urandom() % 4)
+            0: point_desc.frame[f].noise_a[c] = '0;
+            1: point_desc.frame[f].noise_a[c] = '1;
+            default: point_desc.frame[f].noise_a[c] = NOISE_W'($urandom());
+          endcase
+          case ($urandom() % 4)
+            0: point_desc.frame[f].noise_b[c] = NOISE_W'($urandom() % 2);
+            1: point_desc.frame[f].noise_b[c] = '1;
+            2: point_desc.frame[f].noise_b[c] = NOISE_W'($urandom() % 64);
+            default: point_desc.frame[f].noise_b[c] = NOISE_W'($urandom());
+          endcase
+        end
+      end
+      for (int i = 0; i < per_batch; i++) begin
+        int r;
+        int f;
+        int spread_amount;
+        r = point_desc.ref_index;
+        f = int'($urandom() % MAX_FRAMES);
+        point_frame = FRAME_W'(f);
+        point_channel = 2'($urandom());
+        spread_amount = 1 << ($urandom() % 13);
+        // alternates near the reference radiance, or anywhere
+        for (int t = 0; t < 9; t++) begin
+          longint radiance;
+          longint alt_raw;
+          point_ref_taps[t] = PIX_W'($urandom());
+          radiance = longint'(int'(point_ref_taps[t]) - int'(point_desc.pedestal)) * point_gain(r);
+          if ($urandom() % 4 == 0) begin
+            alt_raw = $urandom() % 4096;
+          end else begin
+            alt_raw = longint'(point_desc.pedestal) + radiance / point_gain(f) +
+                longint'($urandom() % (2 * spread_amount + 1)) - spread_amount;
+          end
+          point_alt_taps[t] = PIX_W'((alt_raw < 0) ? 0 : (alt_raw > 4095) ? 4095 : alt_raw);
+        end
+        point_issue();
+        repeat ($urandom() % 3) @(negedge clk);
+      end
+      point_drain();
+    end
+    if (points_partial == partial_start) fail("no random point got a partial weight");
+    $display("%-28s %0d points, %0d partial: %0s", "random weight points", batches * per_batch,
+             points_partial - partial_start, (errors == start_errors) ? "ok" : "FAILED");
+  endtask
+
   // job list
   typedef struct {
     string name;
@@ -853,6 +1215,10 @@ module tb_merge;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
     if (!idle) fail("not idle after reset");
+
+    @(negedge clk);
+    run_weight_points();
+    run_weight_random(200, 100);
 
     foreach (jobs[j]) begin
       win_gap_pct = jobs[j].win_gap;
