@@ -35,7 +35,7 @@ PUSH_FEATURE = 9
 PUSH_PEDESTAL = 10
 
 PYRAMID_TAPS = np.array([1, 4, 6, 4, 1], dtype=np.int64)
-WEIGHT_FRAC_BITS = 4
+VAR_ONE = 81 * 256
 RECIP = np.array([(2 * (1 << 25) + (513 + 2 * i)) // (2 * (513 + 2 * i)) for i in range(256)],
                  dtype=np.int64)
 
@@ -501,22 +501,42 @@ def msb(values):
     return exponent.astype(np.int64) - 1
 
 
-def weight(d, m, a, b, k, frac_bits=WEIGHT_FRAC_BITS):
-    d = np.asarray(d, dtype=np.int64)
-    m = np.asarray(m, dtype=np.int64)
-    var = np.maximum(1, ((np.asarray(a, dtype=np.int64) * m) >> (8 + frac_bits)) + b)
-    q = d * d
-    ev = msb(var)
-    index = ((var << 8) >> ev) & 255
-    recip = RECIP[index]
-    sq = np.where(q > 0, msb(np.maximum(q, 1)) - 15, 0)
-    qm = np.where(sq >= 0, q >> np.maximum(sq, 0), q << np.maximum(-sq, 0))
-    p1 = (qm * recip) >> 16
-    p2 = p1 * k
-    exponent = sq - ev + 4 - 2 * frac_bits
-    t = np.where(exponent >= 0, p2 << np.maximum(exponent, 0), p2 >> np.maximum(-exponent, 0))
+def shift_down(values, amount):
+    return np.where(amount >= 0, values >> np.maximum(amount, 0), values << np.maximum(-amount, 0))
+
+
+# 2^31 / vm for vm in [2^15, 2^16), from the table and one newton step
+def reciprocal(vm):
+    r0 = RECIP[(vm >> 7) & 255]
+    g = (1 << 31) - vm * r0
+    return r0 + ((r0 * g) >> 31)
+
+
+def weight(d9, m9, a, b, k):
+    d = np.abs(np.asarray(d9, dtype=np.int64))
+    m9 = np.maximum(np.asarray(m9, dtype=np.int64), 0)
+    a = np.asarray(a, dtype=np.int64)
+    b = np.asarray(b, dtype=np.int64)
+
+    # variance times 81 * 256
+    v = np.maximum(VAR_ONE, ((9 * a * m9) >> 8) + VAR_ONE * b)
+    ev = msb(v)
+    vm = shift_down(v, ev - 15)
+    r = reciprocal(vm)
+
+    # squared difference
+    sd = msb(np.maximum(d, 1)) - 15
+    dm = shift_down(d, sd)
+    q = dm * dm
+    top = q >> 31
+    qm = q >> (15 + top)
+
+    p2 = ((qm * r) >> 16) * k
+    e = 2 * sd + top - ev + 11
+    half = np.where(e < 0, 1 << np.maximum(-e - 1, 0), 0)
+    t = np.where(e >= 0, p2 << np.maximum(e, 0), (p2 + half) >> np.maximum(-e, 0))
     w = np.where(t < 256, 256 - t, 0)
-    return np.where(q == 0, 256, w)
+    return np.where(d == 0, 256, w)
 
 
 def tap_sum(image):
@@ -526,10 +546,6 @@ def tap_sum(image):
         for dx in (0, 2, 4):
             total += image[dy:dy + h, dx:dx + w]
     return total
-
-
-def mean_of_nine(total, frac_bits=WEIGHT_FRAC_BITS):
-    return np.minimum((1 << (16 + frac_bits)) - 1, ((total >> (8 - frac_bits)) * 7282) >> 16)
 
 
 def normalize(s, w):
@@ -556,8 +572,7 @@ class MergeResult:
     fallback: int
 
 
-# frac_bits other than the default is for accuracy studies only
-def merge(desc, stored, vectors=None, frac_bits=WEIGHT_FRAC_BITS):
+def merge(desc, stored, vectors=None):
     frames = desc.frames
     h, w = desc.height, desc.width
     channel = channel_map(h, w)
@@ -572,7 +587,6 @@ def merge(desc, stored, vectors=None, frac_bits=WEIGHT_FRAC_BITS):
 
     ref_padded = padded(scaled[reference])
     m9 = tap_sum(ref_padded)
-    m = mean_of_nine(np.maximum(m9, 0), frac_bits)
 
     weights = np.zeros((frames, h, w), dtype=np.int64)
     ref_clipped = clipped[reference]
@@ -581,10 +595,9 @@ def merge(desc, stored, vectors=None, frac_bits=WEIGHT_FRAC_BITS):
         if f == reference:
             continue
         d9 = tap_sum(padded(scaled[f]) - ref_padded) if taps is None else taps[f] - m9
-        d = mean_of_nine(np.abs(d9), frac_bits)
         a = np.array(desc.frame[f].noise_a, dtype=np.int64)[channel]
         b = np.array(desc.frame[f].noise_b, dtype=np.int64)[channel]
-        tested = weight(d, m, a, b, desc.k, frac_bits)
+        tested = weight(d9, m9, a, b, desc.k)
         tested = np.where(ref_clipped, 256, tested)
         weights[f] = np.where(clipped[f], 0, tested)
 

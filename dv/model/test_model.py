@@ -73,45 +73,163 @@ def test_normalize_against_fractions():
 
 # weights
 
-def test_weight_range_and_shape():
-    rng = np.random.default_rng(5)
-    count = 1_000_000
-    d = rng.integers(0, 1 << 20, count)
-    d[: count // 2] = rng.integers(0, 3200, count // 2)
-    m = rng.integers(0, 1 << 20, count)
-    a = rng.integers(0, 65536, count)
-    b = rng.integers(0, 65536, count)
-    k = rng.integers(0, 256, count)
-    w = model.weight(d, m, a, b, k)
-    assert w.min() >= 0 and w.max() <= 256
+D9_MAX = 9 * 2 * 4095 * 4095
+M9_MAX = 9 * 4095 * 4095
 
-    # d and m carry 4 fraction bits
-    var = np.maximum(1, ((a * m) >> 12) + b)
-    ideal = 256.0 * (k / 16.0) * (d.astype(np.float64) / 16.0) ** 2 / var
-    expected = np.where(d == 0, 256.0, np.maximum(0.0, 256.0 - ideal))
-    # truncation lowers t by at most one unit of p1, one final step and the mantissa error
-    q = d * d
-    sq = np.where(q > 0, model.msb(np.maximum(q, 1)) - 15, 0)
-    p1_step = k * np.exp2(sq - model.msb(var) - 4)
-    deviation = w - expected
-    close = (deviation >= -1.0) & (deviation <= 1.0 + p1_step + 0.006 * ideal)
-    assert close.all(), f"{np.count_nonzero(~close)} weights stray from 256 - 256 K d^2 / var"
+
+def scalar_weight(d9, m9, a, b, k):
+    d = abs(d9)
+    v = max(20736, ((9 * a * max(m9, 0)) >> 8) + 20736 * b)
+    ev = v.bit_length() - 1
+    vm = v >> (ev - 15) if ev >= 15 else v << (15 - ev)
+    r0 = int(Fraction(1 << 25, 513 + 2 * ((vm >> 7) & 255)) + Fraction(1, 2))
+    r = r0 + ((r0 * ((1 << 31) - vm * r0)) >> 31)
+    if d == 0:
+        return 256, 0, None
+    sd = d.bit_length() - 1 - 15
+    dm = d >> sd if sd >= 0 else d << -sd
+    q = dm * dm
+    top = q >> 31 & 1
+    p2 = ((q >> (15 + top)) * r >> 16) * k
+    e = 2 * sd + top - ev + 11
+    t = p2 << e if e >= 0 else (p2 + (1 << (-e - 1))) >> -e
+    return (256 - t if t < 256 else 0), t, e
+
+
+def ideal_penalty(d9, m9, a, b, k):
+    var = max(Fraction(1), Fraction(a * max(m9, 0), 9 * 256 * 256) + b)
+    return 256 * Fraction(k, 16) * Fraction(abs(d9), 9 * 256) ** 2 / var
+
+
+def test_reciprocal_exhaustive():
+    for i in range(256):
+        assert model.RECIP[i] == round(Fraction(1 << 25, 513 + 2 * i))
+    assert model.RECIP[0] == 65408 and model.RECIP[255] == 32800
+    vm = np.arange(1 << 15, 1 << 16, dtype=np.int64)
+    r0 = model.RECIP[(vm >> 7) & 255]
+    g = (1 << 31) - vm * r0
+    r = model.reciprocal(vm)
+    assert np.abs(g).max() <= 1 << 22
+    assert r.min() >= 1 << 15 and r.max() < 1 << 16
+    assert np.abs(r - np.exp2(31) / vm).max() < 1.25
 
 
 def test_weight_by_hand():
-    # d 10 and m 1000 pixels: var 504, i 248, R 33255, qm 51200, p1 25980, p2 207840, t 25
-    assert int(model.weight(160, 16000, 128, 4, 8)) == 231
-    assert int(model.weight(10, 1000, 128, 4, 8, frac_bits=0)) == 231
-    assert int(model.weight(0, 80000, 300, 9, 255)) == 256
-    assert int(model.weight(80000, 0, 0, 0, 16)) == 0
+    def check(d9, m9, a, b, k, want=None, exponent=None):
+        w, t, e = scalar_weight(d9, m9, a, b, k)
+        got = int(model.weight(d9, m9, a, b, k))
+        assert got == w, f"D9 {d9} M9 {m9} A {a} B {b} K {k}: model {got}, table {w}"
+        ideal = ideal_penalty(d9, m9, a, b, k)
+        if w > 0:
+            assert abs(t - ideal) <= Fraction(55, 100), (d9, m9, a, b, k, t, float(ideal))
+        else:
+            assert ideal >= Fraction(25545, 100), (d9, m9, a, b, k, float(ideal))
+        if want is not None:
+            assert w == want, f"D9 {d9} M9 {m9} A {a} B {b} K {k}: {w}, expected {want}"
+        if exponent is not None:
+            assert e == exponent, (d9, m9, a, b, k, e)
+        return w
 
-    # q is normalized to 16 bits, so q 1 over var 1 at K 1.0 still removes most of the weight
-    assert int(model.weight(16, 0, 0, 1, 16)) == 1
-    assert int(model.weight(32, 0, 0, 1, 16)) == 0
+    # d 10 and m 1000 pixels, var 128 * 1000 / 256 + 4 = 504, K 0.5: t = 25.4
+    check(9 * 256 * 10, 9 * 256 * 1000, 128, 4, 8, 231)
+    check(-9 * 256 * 10, 9 * 256 * 1000, 128, 4, 8, 231)
 
-    # a quarter pixel of mean difference still counts
-    assert int(model.weight(4, 0, 0, 1, 16)) == 241
-    assert model.RECIP[0] == 65408 and model.RECIP[255] == 32800
+    # no difference, or K 0
+    check(0, 80000, 300, 9, 255, 256)
+    check(0, M9_MAX, 65535, 65535, 255, 256)
+    check(D9_MAX, 0, 0, 0, 0, 256)
+    check(1, 0, 0, 1, 0, 256)
+
+    # small d: a quarter pixel over var 1 at K 1.0 is 16, and one LSB of D9 rounds away
+    check(576, 0, 0, 1, 16, 240)
+    check(1, 0, 0, 1, 255, 256)
+    check(9 * 256, 0, 0, 1, 16, 0)
+    check(9 * 256 - 9, 0, 0, 1, 16, 2)
+
+    # largest d, alone and over the largest variance
+    check(D9_MAX, 0, 0, 0, 1, 0)
+    check(-D9_MAX, M9_MAX, 65535, 65535, 255, 0)
+    check(D9_MAX // 64, M9_MAX, 65535, 65535, 16)
+
+    # a negative reference sum counts as zero
+    assert check(1152, -5000, 65535, 1, 16, 192) == check(1152, 0, 65535, 1, 16)
+    assert check(20000, -(1 << 27), 40000, 3, 200) == check(20000, 0, 0, 3, 200)
+
+    # variance floor: B 0, and a term below one LSB of V
+    assert check(1152, 0, 0, 0, 16, 192) == check(1152, 28, 1, 0, 16) == 192
+    assert check(1152, 0, 0, 1, 16) == 192
+
+    # largest V: var 65535 * 65504 / 256 + 65535, about 2^24
+    big = 9 * 256 * 2048
+    check(big, M9_MAX, 65535, 65535, 16)
+    check(big, M9_MAX, 65535, 65535, 255)
+    check(9 * 4095 * 4095 // 2, M9_MAX, 65535, 65535, 4, 0)
+
+    # exponent ends
+    check(1, M9_MAX, 65535, 65535, 255, 256, -57)
+    check((1 << 29) - 1, 0, 0, 0, 255, 0, 24)
+
+    # ties: d 288 over V 20736 gives t = K / 4 exactly, and p1 lands just below 2^15
+    for k, want in ((2, 256), (6, 255), (10, 254), (254, 193)):
+        ideal = ideal_penalty(288, 0, 0, 1, k)
+        assert ideal.denominator == 2
+        assert 256 - want in (math.floor(ideal), math.ceil(ideal))
+        check(288, 0, 0, 1, k, want)
+
+    # K 255 against the rounding on either side of a step
+    check(288, 0, 0, 1, 255, 192)
+    check(287, 0, 0, 1, 255)
+    check(289, 0, 0, 1, 255)
+
+
+def random_weight_inputs(rng, count):
+    def pick(extremes, values):
+        chosen = rng.integers(0, 2 * len(extremes), count)
+        for i, value in enumerate(extremes):
+            values = np.where(chosen == i, value, values)
+        return values
+
+    a = pick((0, 1, 65535), rng.integers(0, 65536, count))
+    b = pick((0, 1, 65535), rng.integers(0, 65536, count))
+    k = pick((0, 1, 255), rng.integers(0, 256, count))
+    spread = np.exp2(rng.uniform(0, 27.2, count)).astype(np.int64)
+    m9 = np.where(rng.random(count) < 0.5, rng.integers(-1000, M9_MAX + 1, count), spread)
+    m9 = pick((0, M9_MAX, -1, -M9_MAX), m9)
+
+    # most differences aim at a penalty below 320, the rest cover the whole range
+    var = np.maximum(1.0, a * np.maximum(m9, 0) / (9.0 * 256 * 256) + b)
+    aim = rng.uniform(0, 320, count)
+    aimed = 9 * 256 * np.sqrt(aim * 16 / np.maximum(k, 1) * var / 256)
+    spread = np.exp2(rng.uniform(0, 28.2, count))
+    d = np.where(rng.random(count) < 0.8, aimed, spread)
+    d = pick((0, 1, D9_MAX), np.clip(np.rint(d), 0, D9_MAX).astype(np.int64))
+    d9 = np.where(rng.random(count) < 0.5, d, -d)
+    return d9, m9, a, b, k
+
+
+def test_weight_against_formula():
+    rng = np.random.default_rng(5)
+    partial = 0
+    for _ in range(8):
+        d9, m9, a, b, k = random_weight_inputs(rng, 500_000)
+        w = model.weight(d9, m9, a, b, k)
+        assert w.min() >= 0 and w.max() <= 256
+
+        var = np.maximum(1.0, a * np.maximum(m9, 0) / (9.0 * 256 * 256) + b)
+        ideal = 256.0 * (k / 16.0) * (d9 / (9.0 * 256)) ** 2 / var
+        t = 256 - w
+        inside = w > 0
+        error = np.abs(t - ideal)
+        assert (w[d9 == 0] == 256).all()
+        stray = np.count_nonzero(error[inside] > 0.55)
+        assert stray == 0, f"{stray} penalties stray, largest {error[inside].max()}"
+        assert (ideal[~inside] >= 255.45).all(), f"weight 0 at penalty {ideal[~inside].min()}"
+        partial += np.count_nonzero((w > 0) & (w < 256))
+
+        for i in rng.choice(len(w), 3000, replace=False):
+            args = (int(d9[i]), int(m9[i]), int(a[i]), int(b[i]), int(k[i]))
+            assert int(w[i]) == scalar_weight(*args)[0], args
+    assert partial > 1_000_000, partial
 
 
 # invariants
@@ -206,9 +324,6 @@ def scalar_merge(desc, stored):
     def scaled(f, y, x):
         return (at(stored[f], y, x) - desc.pedestal) * desc.frame[f].gain
 
-    def mean9(total):
-        return min((1 << 20) - 1, ((total >> 4) * 7282) >> 16)
-
     out = np.zeros((h, w), dtype=np.int64)
     for y in range(h):
         for x in range(w):
@@ -216,7 +331,7 @@ def scalar_merge(desc, stored):
             taps = [(y + a, x + b) for a in (-2, 0, 2) for b in (-2, 0, 2)]
             clipped = [int(stored[f][y][x]) + desc.frame[f].black[c] - desc.pedestal > desc.clip
                        for f in range(desc.frames)]
-            m = mean9(max(sum(scaled(ref, ty, tx) for ty, tx in taps), 0))
+            m9 = sum(scaled(ref, ty, tx) for ty, tx in taps)
             s_total = w_total = 0
             for f in range(desc.frames):
                 if f == ref:
@@ -227,18 +342,8 @@ def scalar_merge(desc, stored):
                     wf = 256
                 else:
                     d9 = sum(scaled(f, ty, tx) - scaled(ref, ty, tx) for ty, tx in taps)
-                    d = mean9(abs(d9))
-                    var = max(1, ((desc.frame[f].noise_a[c] * m) >> 12) + desc.frame[f].noise_b[c])
-                    q = d * d
-                    ev = var.bit_length() - 1
-                    i = (var << 8 >> ev) & 255
-                    recip = int(Fraction(1 << 25, 513 + 2 * i) + Fraction(1, 2))
-                    sq = q.bit_length() - 1 - 15 if q else 0
-                    qm = q >> sq if sq >= 0 else q << -sq
-                    p2 = (qm * recip >> 16) * desc.k
-                    e = sq - ev - 4
-                    t = p2 << e if e >= 0 else p2 >> -e
-                    wf = 256 if q == 0 else (256 - t if t < 256 else 0)
+                    wf = scalar_weight(d9, m9, desc.frame[f].noise_a[c],
+                                       desc.frame[f].noise_b[c], desc.k)[0]
                 s_total += wf * scaled(f, y, x)
                 w_total += wf
             if w_total == 0:
