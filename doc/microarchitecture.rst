@@ -353,7 +353,7 @@ passes one pair per cycle.
 The word queue (four entries of 576 bits), the tap registers, the two
 header FIFOs, the statistics sums and the pipeline registers of the weight
 stage and the normalizer stay flops. The weight stage's delay lines for the
-scaled values are 550 bits per lane with a fixed latency, smaller than a
+scaled values are 700 bits per lane with a fixed latency, smaller than a
 macro.
 
 Estimator
