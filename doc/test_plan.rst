@@ -30,7 +30,11 @@ RTL.
      - Tiles of 2 to 8 frames with random windows and parameters, the four
        clip situations, rejected alternates returning the reference, partial
        tiles down to 2 x 2, back-to-back tiles, output backpressure,
-       statistics, and cycles per full tile.
+       statistics, and cycles per full tile. A second weight pipeline takes
+       directed points of the weight table (``d`` at 0, 1 and its largest,
+       negative ``M9``, ``V`` at its floor and its largest, ``E`` at -57
+       and 21, exact ties at ``t`` = 255, 256 and 257, ``K`` at 0 and 255)
+       and 20,000 random points with gaps between them.
    * - ``unit/normalizer``
      - Every weight sum from 1 to 2048 with sums near full scale, with
        every contribution at 60,000 and with random contributions, then
