@@ -14,8 +14,8 @@ def nine_tap_sum(image):
 
 
 # The requirement's merge in double precision, with exact nine-tap means. The
-# penalty 256 (K / 16) d^2 / var is truncated as the specification states, so the
-# weight is rounded up to Q0.8.
+# penalty 256 (K / 16) d^2 / var is rounded to the nearest integer, as the
+# specification states, so the weight is rounded to the nearest Q0.8 step.
 def requirement_merge(desc, stored, vectors=None):
     frames = desc.frames
     h, w = desc.height, desc.width
@@ -43,7 +43,7 @@ def requirement_merge(desc, stored, vectors=None):
         a = np.array(desc.frame[f].noise_a, dtype=np.float64)[channel]
         b = np.array(desc.frame[f].noise_b, dtype=np.float64)[channel]
         variance = np.maximum(1.0, a * mean / 256.0 + b)
-        penalty = np.floor(256.0 * desc.k / 16.0 * difference ** 2 / variance)
+        penalty = np.floor(256.0 * desc.k / 16.0 * difference ** 2 / variance + 0.5)
         tested = np.clip(256.0 - penalty, 0.0, 256.0) / 256.0
         tested = np.where(ref_clipped, 1.0, tested)
         weights[f] = np.where(clipped[f], 0.0, tested)
