@@ -11,7 +11,10 @@ and 25 concern the reach of the formal proofs, and case 26 concerns the
 timing constraints of the layout runs. Cases 27 and 29 were found by the
 gate-level simulation, case 28 by the byte count of a scene whose blocks
 move independently, case 30 by the random job family, and case 31 by
-the layout runs of the glue parts. Each row gives the
+the layout runs of the glue parts. Case 32 was found in a frame taller than
+4096 lines, and case 33 in the float model of the accuracy target. A review
+of the weight arithmetic that followed, and of port budgets that add up
+across parts, gave cases 34 to 40. Each row gives the
 failing case, its severity, the change made, and the test, proof or run that
 covers it. Where a row's test does not reach the whole case, the row says so.
 
@@ -345,6 +348,109 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        delay is dropped.
      - ``make pnr`` of both parts and of ``tcn_motion_est_glue``, which
        meet hold at both corners
+   * - 32
+     - A two-frame 64 x 4160 burst. Tile row 129 starts its windows at row
+       4126, and the fetcher read that row at ``0x2_1FF8_0F00`` instead of
+       ``0x2_0008_0F00``, so every output row from 4128 on was merged from
+       memory outside both frames. The row was narrowed to 13 bits by a size
+       cast of the signed ``coord_t``, which keeps the sign, and then widened,
+       so rows 4096 to 6143 went negative. With the cast replaced by a
+       part-select, simulation passed, but the synthesis front end still
+       takes a part-select of ``coord_t`` as signed.
+     - high
+     - The row is converted with ``$unsigned`` of a part-select before it is
+       widened. Every other sign extension of both blocks was listed from
+       the elaborated trees of slang and Verilator, and no other one can
+       carry a negative value where an unsigned one is meant.
+     - ``tall_burst`` (64 x 4160), ``tall_bracket`` (64 x 6144 with the
+       pyramid, defects, denoiser and statistics), and ``tcn_fetch_sched``
+       synthesized alone and run in the top testbench on both cases, once
+       by hand
+   * - 33
+     - The float model of the accuracy target was handed the bit-exact
+       model's weights, so it checked only the normalizer and could not
+       fail. Against the requirement's formula with exact means, a static
+       eight-frame burst at a noise of 12 DN had 86% of pixels within 1
+       LSB and errors up to 12 LSB, mostly from ``d`` floored to whole
+       pixels.
+     - high
+     - The float model computes its own weights from the formula, and the
+       weight table was rebuilt (cases 34 to 37). The old measurement is
+       kept as a check of accumulation and normalization.
+     - ``accuracy_static8``, ``accuracy_poisson8`` and the float figures of
+       every case that measures the target; ``model/self_test``, where the
+       old table misses the target on ``accuracy_static8``
+   * - 34
+     - A table with four fraction bits of ``d`` and ``m``. With ``D9`` of
+       4031, ``A`` of 0, ``B`` of 4 and ``K`` of 16, ``d`` truncated to
+       1/16 pixel still gave ``w`` 75 against 60 from the formula, an error
+       of about ``32 / sqrt(var)`` steps that always raises the weight.
+     - high
+     - ``d`` is ``|D9|`` itself with a 16-bit mantissa, and the 1/81 of its
+       square is folded into the variance.
+     - ``unit/merge`` and ``model/self_test`` (4 million random inputs at
+       every register extreme, ``t`` within 0.55 of the formula)
+   * - 35
+     - With the variance floored to a whole code and ``m`` truncated, ``A``
+       of 256, ``B`` of 1 and ``M9`` of 4585 gave a variance of 2 against
+       2.99 and ``w`` 129 against 170.
+     - high
+     - The variance is computed from ``M9`` as ``V``, 81 * 256 times the
+       variance, with no rounding before its 16-bit mantissa.
+     - as case 34
+   * - 36
+     - The 8-bit reciprocal index leaves up to 2^-9 of relative error in the
+       penalty, half a step near a weight of 0, and the penalty was
+       truncated, which raised 83% to 96% of weights by one step against a
+       weight rounded to the nearest step.
+     - medium
+     - One Newton step refines the reciprocal, and ``t`` is rounded to the
+       nearest integer. The float model rounds the same way.
+     - as case 34
+   * - 37
+     - The float model was not defined for a negative reference mean, which
+       the pedestal gives in dark areas.
+     - medium
+     - The specification and the float model clamp the mean at 0 and the
+       variance at 1.
+     - ``model/self_test``
+   * - 38
+     - On a scene where one Q0.8 step of an alternate's weight moves the
+       output by several LSB (an alternate far from the reference at a low
+       weight), any disagreement with the formula's rounding shows. Near a
+       tie no finite precision gives the formula's step.
+     - medium
+     - None in the design. The residue is measured and listed in the known
+       issues.
+     - the float figures of ``throughput``
+   * - 39
+     - With port budgets of 0.3 T on each side, a path from a flop in one
+       layout part to a flop in the next could take 0.7 T in each, so the
+       part figures bounded no path between parts. With 0.5 T on each side
+       the two halves add up, but a path that crosses a part from an input
+       to an output gets no time at all: ``free_slots_i`` to
+       ``req_valid_o`` in ``tcn_fetch_sched`` (363 ps of logic) and
+       ``job_i`` to ``beat_o`` in ``tcn_ingress_stream``. A uniform budget
+       cannot give such paths time, because a path through one part would
+       need four budgets to add up to twice the period.
+     - high
+     - Budgets of 0.5 T on each side, with the receiver's minimum input
+       delay made the driver's minimum output delay. Paths that cross a part
+       are not bounded, which needs budgets per port or a timing of the
+       block over the parts' netlists, and are listed in the known issues.
+     - ``make pnr`` of ``tcn_fetch_sched``, ``tcn_ingress_stream`` and
+       ``tcn_merge_accum``
+   * - 40
+     - Ports timed at the ideal edge of ``clk_i``, while each part's flops
+       sit 170 ps to 320 ps later after CTS, so an input gained the part's
+       latency and an output lost it. The glue parts, timed at a gated flop,
+       and their neighbours then assumed different edges, by about 240 ps.
+       Wires between parts are timed in no run.
+     - medium
+     - Every part's ports are timed at the clock of one of its own flops, so
+       the latency cancels across a port. Wires between parts stay
+       unbudgeted and are listed.
+     - ``make pnr`` of the three parts above
 
 Tone-mapping engine
 -------------------
