@@ -792,17 +792,18 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        measure ``float_within_1`` and ``float_max_error`` against the float
        model of the target. It is the requirement's merge in double
        precision, with exact nine-tap means of ``d`` and ``m``, the penalty
-       ``256 (K / 16) d^2 / var`` truncated as the interface specification
-       states, and its clip and fallback rules. Only ``accuracy_static8``
-       meets the target, and ``model/self_test`` shows that its scene misses
-       it with whole-pixel means of ``d`` and ``m``. The other six miss it
-       and are listed as known failures. The bit-exact weights lie within
-       one Q0.8 step of the float model's on at least 99.6% of alternates,
-       but where an alternate lies thousands of LSB from the output, in
-       brackets and under Poisson-like noise at high signal, one step moves
-       the output by more than 1 LSB. The ``own_weights`` figures of the
-       same cases measure accumulation and normalization against a float
-       merge with the model's own weights and fallback frame.
+       ``256 (K / 16) d^2 / var`` rounded to the nearest integer as the
+       interface specification states, and its clip and fallback rules.
+       Every case meets the share within 1 LSB (99.975% or more), and every
+       case but ``throughput`` meets the largest error. In ``throughput`` one
+       pixel is 4.069 LSB off: its exact penalty is 191.49987, the weight
+       table rounds it up, and the only other unclipped alternates there have
+       weight 0, so one Q0.8 step moves the output by about 4 LSB. That
+       figure is a listed known failure. ``model/self_test`` shows that
+       ``accuracy_static8`` misses the target with ``d`` and ``m`` floored to
+       whole pixels. The ``own_weights`` figures of the same cases measure
+       accumulation and normalization against a float merge with the model's
+       own weights and fallback frame.
    * - PSNR gain of a static eight-frame burst of at least 8.5 dB
      - ``psnr``
    * - AXI bytes per job at most 1.12 of ideal
