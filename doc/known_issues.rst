@@ -20,10 +20,11 @@ Features not complete
        machine. 21 parts have been run to the end, and all of them meet
        setup and hold at the WC and BC corners with no DRC violation (worst
        setup slack 91 ps in ``tcn_ingress_stream``, worst hold slack 0.6 ps
-       in ``tcn_ingress_pack``). Their figures are in the layout section of
-       the README. 15 parts have not been laid out, which at the rate of the
-       runs so far takes about a day and a half of the machine, and
-       ``tcn_job_queue`` (51,726 cells) needs the machine alone. Each part
+       in ``tcn_ingress_pack``). Their figures are in the Layout section of
+       Implementation results. 15 parts have not been laid out, which at
+       the rate of the runs so far takes about a day and a half of the
+       machine, and ``tcn_job_queue`` (51,726 cells) needs the machine
+       alone. Each part
        is timed against the port budget of the constraints, not against
        its neighbours, and no layout of the
        whole block as one exists.
