@@ -64,3 +64,7 @@ CORE_UTILIZATION_tcn_out_write_glue = 15
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PART)),45)
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT  ?= 100
+
+# Hold is repaired on the WC netlist and came out 3 to 8 ps short at the BC corner on outputs
+# that must hold for the neighbour's minimum input delay, so it is repaired with a margin.
+export HOLD_SLACK_MARGIN ?= 20
