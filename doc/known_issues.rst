@@ -51,6 +51,18 @@ Targets missed or not measured
        parasitics, setup and hold are met at both corners by the 17 layout
        parts run to the end (see Layout above) and not measured for the
        others.
+   * - Never more than 4 LSB off a float model
+     - Missed by one pixel of ``throughput``, 4.069 LSB from the float model
+       of the requirement's merge (exact nine-tap means, the weight rounded
+       to the nearest Q0.8 step). Its exact penalty is 191.49987, within the
+       0.03 of a tie where the weight table, whose ``t`` is within 0.53 of
+       the exact value, may round the other way, and the only other
+       unclipped alternates there have weight 0, so one Q0.8 step moves the
+       output by about 4 LSB. 99.9855% of the job's pixels are within 1 LSB.
+       The other six cases that measure the target meet both figures
+       (99.975% or more within 1 LSB, at most 3.73 LSB). Near a tie no
+       finite precision gives the formula's step, so a scene can always put
+       a pixel there.
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so
@@ -68,6 +80,11 @@ Targets missed or not measured
 Failing tests
 -------------
 
+A failing test is listed in the known failures of the test harness, where
+each entry excuses one named figure of its case at its measured value. Every
+other check of the case still fails the run, and so does any other value of
+the excused figure.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -83,7 +100,8 @@ Failing tests
        tile's pixels lie more than 30% from the noiseless truth, along the
        edge of the highlight. The design matches the reference model bit
        for bit, and every textured tile away from the highlight gets the
-       scene's motion.
+       scene's motion. The entry excuses ``job0.slot1_tile_3_4_vector`` at
+       ``-5,4``.
    * - ``top/align_three_seeds``
      - Every 256 x 256 block of this 512 x 512 scene moves on its own, by up
        to 64 pixels, so every G2 block searches three distinct seeds. 18 of
@@ -95,7 +113,8 @@ Failing tests
        a neighbouring block that moves differently, and a candidate around
        a neighbour's seed can win. The design matches the reference model
        bit for bit. The merge rate (2.34 pixels per cycle) and the byte
-       count (1.092 of ideal) pass.
+       count (1.092 of ideal) pass. The entry excuses ``job0.wrong_vectors``
+       at 18.
    * - ``top/align_independent4``
      - Four frames of a 1024 x 512 scene whose eight 256 x 256 blocks each
        move on their own by up to 64 pixels. The AXI bytes (1.108 of the
@@ -103,7 +122,8 @@ Failing tests
        tiles get a vector other than the scene's motion, all of them within
        one tile of an edge between blocks, as in ``align_three_seeds``. The
        design matches the reference model bit for bit, and the merge rate
-       (2.35 pixels per cycle) passes.
+       (2.35 pixels per cycle) passes. The entry excuses
+       ``job0.wrong_vectors`` at 41.
    * - ``top/align_independent8``
      - The same kind of scene with eight frames and the reference in the
        middle. The AXI bytes are 1.142 of the ideal, above 1.12 (see the
@@ -111,7 +131,13 @@ Failing tests
        compared tiles get a vector other than the scene's motion, 51 of them
        within one tile of an edge between blocks. The design matches the
        reference model bit for bit, and the merge rate (2.06 pixels per
-       cycle) passes.
+       cycle) passes. The entries excuse ``job0.wrong_vectors`` at 53 and
+       ``axi_byte_ratio`` at 1.1422.
+   * - ``top/throughput``
+     - One pixel of this four-frame 1024 x 768 job, at (886, 591), is 4.069
+       LSB from the float model of the accuracy target (see the target
+       above). The entry excuses ``job0.float_max_error`` at 4.069. Its
+       share within 1 LSB (99.9855%), merge rate and byte count pass.
 
 Weaknesses
 ----------

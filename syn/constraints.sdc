@@ -12,6 +12,14 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # makes it hold its outputs that long.
 set io_max_delay [expr {0.5 * $clk_period}]
 set io_min_delay [expr {0.05 * $clk_period}]
+set io_min_output_delay [expr {-$io_min_delay}]
+
+# The whole block's ports face the integration, not another part, and keep its budget of 0.3 T
+# outside the block with a 130 ps hold requirement there.
+if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "tcn_hdr_top" } {
+  set io_max_delay [expr {0.3 * $clk_period}]
+  set io_min_output_delay $io_min_delay
+}
 
 # A glue part reports the black boxes that take their clock from its own logic, such as the
 # unit's clock gate, and the output port carrying that clock.
@@ -74,10 +82,10 @@ foreach port [all_outputs] {
   }
   if { $reference eq {} } {
     set_output_delay -max $io_max_delay -clock $clk_name $port
-    set_output_delay -min [expr {-$io_min_delay}] -clock $clk_name $port
+    set_output_delay -min $io_min_output_delay -clock $clk_name $port
   } else {
     set_output_delay -max $io_max_delay -clock $clk_name -reference_pin $reference $port
-    set_output_delay -min [expr {-$io_min_delay}] -clock $clk_name -reference_pin $reference $port
+    set_output_delay -min $io_min_output_delay -clock $clk_name -reference_pin $reference $port
   }
 }
 

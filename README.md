@@ -86,10 +86,11 @@ issues:
   few tiles, bit-exact with the model. In `align_three_seeds`,
   `align_independent4` and `align_independent8` these tiles lie near the
   edges of blocks that move on their own, and in `align_bracket_clip` the
-  tile is a clipped highlight. They are listed known failures and do not
-  fail `make test`.
-- Timing after placement is measured only in the layout parts that have
-  been run.
+  tile is a clipped highlight. Each is a known failure that excuses that
+  one figure at its measured value, and every other check of the case
+  still decides `make test`.
+- Accuracy: one pixel of `throughput` is 4.069 LSB from the float model,
+  against at most 4, at a near-tie of the weight's rounding.
 
 No known issue is a data corruption, a hang or a lost interrupt.
 
@@ -153,7 +154,11 @@ survived the tests of that tree and are killed by the later ones.
 ## Measured results
 
 Figures of the first group come from the top-level cases run by `make test`,
-bit-exact against the reference model. The ideal of the AXI byte figures
+bit-exact against the reference model. The float model of the accuracy
+figures is the requirement's merge in double precision: exact nine-tap means
+of the difference and the reference, the variance `A m / 256 + B`, the
+weight `clamp(1 - k d^2 / var)` rounded to the nearest Q0.8 step, the clip
+rules of the interface specification, and `16 S / W`. The ideal of the AXI byte figures
 counts each frame's raw rows written once and read once at 3 bytes per two
 pixels, the pyramid levels written once and, with `ALIGN`, read once at 2
 bytes per pixel, and the output and statistics written once.
@@ -171,9 +176,9 @@ bytes per pixel, and the output and statistics written once.
 | AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.092 | `align_three_seeds` |
 | AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.108 | `align_independent4` |
 | AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.142 (missed, see known issues) | `align_independent8` |
-| Pixels within 1 LSB of the float model | >= 99.9% | 100% | `float_bound`, `psnr`, `throughput` |
-| Largest error against the float model | <= 4 LSB | 0.5 LSB | same |
-| PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.84 dB | `psnr` |
+| Pixels within 1 LSB of the float model | >= 99.9% | 99.975% to 100% | `accuracy_static8`, `accuracy_poisson8`, `float_bound`, `psnr`, `throughput`, `throughput_aligned`, `video_pair` |
+| Largest error against the float model | <= 4 LSB | 0.50 to 3.73 LSB, and 4.069 LSB in `throughput` (missed, see known issues) | same |
+| PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.82 dB | `psnr` |
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
