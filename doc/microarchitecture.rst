@@ -74,7 +74,9 @@ that job have their responses.
 
 ``jc_all_halt`` is high during a halt. The masters then issue no new AR or
 AW, clients stop offering new bursts, the read master discards returning data
-and the write master completes owed W beats with zero strobes. Each unit
+and the write master completes owed W beats with zero strobes. A burst
+already offered when the halt starts stays offered until the writer takes
+it, which in a halt needs no buffer space, and its beats are dropped. Each unit
 raises its ``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
 pulses once the ingress, the fetcher, the estimator and the writer are idle,
 and returns every unit to its reset state, except for configuration and

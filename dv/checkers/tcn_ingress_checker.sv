@@ -83,7 +83,7 @@ module tcn_ingress_checker
 
   // write client request
   assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
-      in_ow_req_valid_o && !ow_in_req_ready_i && !jc_all_halt_i |=> in_ow_req_valid_o && $stable(
+      in_ow_req_valid_o && !ow_in_req_ready_i |=> in_ow_req_valid_o && $stable(
       in_ow_req_o
   ))
   else $error("write request dropped or changed before its handshake");

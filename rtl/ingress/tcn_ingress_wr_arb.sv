@@ -90,9 +90,6 @@ module tcn_ingress_wr_arb
           if (req_take) begin
             state_q        <= ArbData;
             last_pyramid_q <= pyramid_q;
-          end else if (halt_i) begin
-            // the write master takes no request during a halt
-            state_q <= ArbIdle;
           end
         end
         ArbData: begin
