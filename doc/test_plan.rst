@@ -26,6 +26,17 @@ RTL.
        and interleaved read data with 80-cycle latency, and AXI rules.
        Without alignment every needed beat must be read exactly once, and
        with it no more bytes than whole windows would take.
+   * - ``unit/ingress_wr_arb``
+     - The ingress write arbiter between the raw and pyramid clients and a
+       write master model that writes bursts of its own and has random
+       buffer space. Requests and beats are compared with the clients'
+       queues, and ``raw_done`` with the last raw burst of a job. A request
+       offered while the master is busy must stay offered and unchanged
+       through a halt that starts 1 to 6 cycles later, until the master
+       takes it, and no new request may be offered in a halt. 200,000 random
+       cycles follow with changing rates and a halt about every 1,500
+       cycles, which flushes after 1 or 8 cycles or once the open burst
+       has ended.
    * - ``unit/merge``
      - Tiles of 2 to 8 frames with random windows and parameters, the four
        clip situations, rejected alternates returning the reference, partial
