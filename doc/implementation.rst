@@ -206,10 +206,18 @@ density of 0.60 and a 2 um halo around every macro. Parts with many ports
 for their logic take a lower utilization from ``syn/config.mk``, because pin
 placement needs about 0.1 um of die edge per port. The platform's power grid
 ties the M4 rails of each macro to the M5 stripes. The part's ports take the
-input and output delays of the constraints (780 ps maximum, 130 ps minimum)
-against the 2.60 ns clock on ``clk_i``. In the block each part sits behind
-its unit's clock gate and next to other parts, so a run sees neither the
-gate's insertion delay nor the real delays of its neighbours. Every part has
+port budget of the constraints against the 2.60 ns clock, measured from the
+clock at one of the part's own flops (behind the unit's gate in a glue
+part), so that a part's clock latency after CTS cancels across a port. Every
+input and output has a maximum delay of half the period (1,300 ps), so the
+driver's and the receiver's shares of a path between two parts add up to one
+period. Every input has a minimum delay of 130 ps, and every output a
+minimum delay of -130 ps, so a driver holds its outputs for as long as its
+receiver assumes. A path that crosses a part combinationally from an input
+to an output gets no time under these budgets, and the wires between parts
+are timed in no run (see the known issues). The whole block's own ports
+keep the integration budget of 780 ps outside the block and a 130 ps hold
+requirement there, in ``make synth``. Every part has
 its default parameters in the block (``tcn_out_axi_wr`` is given values
 equal to its defaults), so no part needs parameters of its own. The logic of
 each unit top is a glue part of its own, described below.
