@@ -14,7 +14,8 @@ move independently, case 30 by the random job family, and case 31 by
 the layout runs of the glue parts. Case 32 was found in a frame taller than
 4096 lines, and case 33 in the float model of the accuracy target. A review
 of the weight arithmetic that followed, and of port budgets that add up
-across parts, gave cases 34 to 40. Each row gives the
+across parts, gave cases 34 to 40. Case 41 was found by ``exposure_halt``
+once the longer weight pipeline moved its abort against the output traffic. Each row gives the
 failing case, its severity, the change made, and the test, proof or run that
 covers it. Where a row's test does not reach the whole case, the row says so.
 
@@ -451,6 +452,18 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        the latency cancels across a port. Wires between parts stay
        unbudgeted and are listed.
      - ``make pnr`` of the three parts above
+   * - 41
+     - An abort four cycles into an ingress write request that the writer
+       has not taken, because it is busy with an output burst. The ingress
+       arbiter withdrew the request on the halt, where the writer would have
+       taken and discarded it two cycles later, so a valid fell before its
+       handshake. The ingress checker exempted halts from the rule, and only
+       the writer's checker saw it.
+     - medium
+     - The arbiter keeps an offered request through a halt until the writer
+       takes it, and the ingress checker holds the rule during a halt too.
+     - ``exposure_halt`` and ``unit/ingress_wr_arb``, whose halts 1 to 6
+       cycles into an offer fail without the fix
 
 Tone-mapping engine
 -------------------
