@@ -538,55 +538,55 @@ the peak of its largest step.
      - Time (h:mm)
      - Memory (GB)
    * - tcn_ingress_stream
-     - 3,115
+     - 3,907
      - 0
-     - 328
-     - 4.5%
-     - 91.2
-     - 608.1
-     - 35.9
-     - 39.4
+     - 414
+     - 5.5%
+     - -775.0
+     - -374.6
+     - 12.5
+     - -8.3
      - 0
-     - 0.22
-     - 0:18
-     - 4.7
-   * - tcn_merge_accum
-     - 9,596
-     - 16
-     - 5,620
-     - 46.7%
-     - 597.4
-     - 1,230.2
-     - 13.1
-     - 21.2
-     - 0
-     - 6.12
-     - 0:57
+     - 0.24
+     - 0:35
      - 5.0
+   * - tcn_merge_accum
+     - 8,601
+     - 16
+     - 5,486
+     - 46.4%
+     - 446.7
+     - 869.8
+     - 69.3
+     - 9.4
+     - 0
+     - 6.03
+     - 0:42
+     - 4.5
    * - tcn_fetch_sched
-     - 11,209
+     - 12,567
      - 0
-     - 1,533
-     - 47.2%
-     - 656.4
-     - 864.9
-     - 22.9
-     - 40.7
+     - 1,621
+     - 51.3%
+     - -362.3
+     - -165.6
+     - 84.8
+     - -4.6
      - 0
-     - 4.29
-     - 1:02
-     - 4.2
+     - 4.33
+     - 0:38
+     - 3.8
    * - tcn_ingress_wr_arb
-     - 1,041
+     - 1,098
      - 0
-     - 85
-     - 19.8%
-     - 872.6
-     - 963.2
-     - 70.3
-     - 44.5
+     - 132
+     - 30.9%
+     - -147.3
+     - -68.5
+     - 77.7
+     - 17.5
      - 0
-     - 0.04
+     - 0.07
      - 0:04
      - 1.2
    * - tcn_dn_seq
@@ -811,17 +811,30 @@ the peak of its largest step.
      - 0:25
      - 4.1
 
-Every part of the table was laid out from the current RTL except
-``tcn_fetch_sched``, whose row address and row store index have been given a
-reset since its run. The glue parts were laid out with the current
-constraints, which time a glue part's ports at one of its own flops, except
-``tcn_job_ctrl_glue``, which has no flop and is timed at ``clk_i``.
-``tcn_job_ctrl_glue`` has no sequential cells, so its reset recovery and
-removal figures do not apply. The first run of ``tcn_ingress_stream``
-stopped at pin placement, with 2,838 ports on a die sized for 45%, and its
-second run at 4% passed. The small parts and the glue parts were run with
-``PNR_CORES=2`` or 4, one run at a time except the second run of
-``tcn_ingress_glue``, which ran beside another small part.
+Every part of the table was laid out from the current RTL. Four of them,
+``tcn_ingress_stream``, ``tcn_merge_accum``, ``tcn_fetch_sched`` and
+``tcn_ingress_wr_arb``, were laid out under the port budgets described
+above, with a 20 ps hold margin for the second run of ``tcn_merge_accum``.
+``tcn_merge_accum`` meets setup and hold at both corners. The other three
+fail setup on paths that cross them from an input to an output, which the
+budgets give no time: ``free_slots_i`` to ``req_valid_o`` in
+``tcn_fetch_sched``, ``job_i`` to ``beat_o``, ``frame_o`` and
+``job_last_o`` in ``tcn_ingress_stream``, and the client data to ``dat_o``
+in ``tcn_ingress_wr_arb``. ``tcn_ingress_stream`` also misses reset
+recovery by 622.6 ps at WC and 291.2 ps at BC. ``tcn_fetch_sched`` and
+``tcn_ingress_stream`` miss hold at BC on outputs held for the neighbour's
+130 ps, and a second run of ``tcn_fetch_sched`` with the 20 ps hold margin
+stopped in the clock tree step at the flow's buffer limit, so its row is the
+first run. These four ran two at a time with ``PNR_CORES=2`` beside other
+work. The other 17 rows were laid out under earlier budgets of 780 ps
+maximum on each side of a port, at the ideal edge of ``clk_i`` for every
+part but the glue parts, and bound no path between parts. The glue parts
+were timed at one of their own flops, except ``tcn_job_ctrl_glue``, which
+has no flop and is timed at ``clk_i``. ``tcn_job_ctrl_glue`` has no
+sequential cells, so its reset recovery and removal figures do not apply.
+The small parts and the glue parts were run with ``PNR_CORES=2`` or 4, one
+run at a time except the second run of ``tcn_ingress_glue``, which ran
+beside another small part.
 
 The glue parts first stopped in the clock tree step, where no tree had been
 built behind the clock gate and hold repair reached the flow's buffer limit.

@@ -17,17 +17,19 @@ Features not complete
      - ``make pnr`` lays the block out in 36 parts, the submodules of the
        seven units and the own logic of each unit top, because every unit
        is above the 35,000 cells that one run may take on the build
-       machine. 21 parts have been run to the end, and all of them meet
-       setup and hold at the WC and BC corners with no DRC violation (worst
-       setup slack 91 ps in ``tcn_ingress_stream``, worst hold slack 0.6 ps
-       in ``tcn_ingress_pack``). Their figures are in the Layout section of
-       Implementation results. 15 parts have not been laid out, which at
-       the rate of the runs so far takes about a day and a half of the
-       machine, and ``tcn_job_queue`` (51,726 cells) needs the machine
-       alone. Each part
-       is timed against the port budget of the constraints, not against
-       its neighbours, and no layout of the
-       whole block as one exists.
+       machine. 21 parts have been run to the end. Four of them, whose RTL
+       changed, were run under the port budgets now in force (see Timing at
+       2.60 ns below): ``tcn_merge_accum`` meets setup and hold at both
+       corners, and ``tcn_fetch_sched``, ``tcn_ingress_stream`` and
+       ``tcn_ingress_wr_arb`` fail setup on paths that cross them from an
+       input to an output. The other 17 were run under earlier budgets of
+       780 ps on each side of a port and meet setup and hold at both
+       corners with no DRC violation, but those budgets add up to 1.4 T
+       across a port, so their figures bound no path between parts. The
+       figures are in the Layout section of Implementation results. 15
+       parts have not been laid out, among them ``tcn_merge_weight``, and
+       ``tcn_job_queue`` (51,726 cells) needs the machine alone. No layout
+       of the whole block as one exists.
 
 Targets missed or not measured
 ------------------------------
@@ -39,18 +41,30 @@ Targets missed or not measured
    * - Target
      - State
    * - Timing at 2.60 ns on ASAP7
-     - Met by the whole block only before placement. ``make synth`` gives
-       a worst setup slack of 316 ps at the slow corner with ideal clocks,
-       no wires and data pins only, after ``repair_design`` has buffered
-       the nets above the library's slew and capacitance limits. Without
-       that buffering the write lanes of the packed register files, each
-       driven by one flop into up to 96 mask pins, fail by up to 1,751 ps.
-       The reset is left out of that timing and driven by an ideal edge,
-       because it has no buffer tree before placement. Hold is not checked
-       there. After routing, with propagated clocks and extracted
-       parasitics, setup and hold are met at both corners by the 17 layout
-       parts run to the end (see Layout above) and not measured for the
-       others.
+     - Met by the whole block only before placement (see ``make synth`` in
+       the README's results), with ideal clocks, no wires and data pins
+       only, after ``repair_design`` has buffered the nets above the
+       library's slew and capacitance limits. The reset is left out of that
+       timing and driven by an ideal edge, because it has no buffer tree
+       before placement. Hold is not checked there. After routing, 384 MHz
+       is not shown. Each layout part is timed against port budgets of half
+       the period on each side, which add up for a path from a flop in one
+       part to a flop in the next, but give no time to a path that crosses
+       a part from an input to an output, and none to the wires between
+       parts. Such paths exist: ``free_slots_i`` to ``req_valid_o`` in
+       ``tcn_fetch_sched`` (-362 ps at WC), ``job_i`` to ``beat_o``,
+       ``frame_o`` and ``job_last_o`` in ``tcn_ingress_stream`` (-775 ps at
+       WC), whose reset port also misses recovery by 623 ps with half a
+       period of input delay, and the client data and valid to ``dat_o``
+       and ``dat_valid_o`` in ``tcn_ingress_wr_arb`` (-147 ps at WC). No uniform budget can give such a path time,
+       because a path through one part needs four budgets to add up to two
+       periods. Bounding them needs budgets per port or a timing of the
+       block over the parts' netlists, and neither exists. Both parts also
+       miss hold at the BC corner by 4.6 ps and 8.3 ps on outputs held for
+       the neighbour's minimum input delay. A second run of
+       ``tcn_fetch_sched`` with a 20 ps hold margin stopped in the clock
+       tree step at the flow's buffer limit. The 17 parts laid out under the
+       earlier budgets bound no path between parts.
    * - Never more than 4 LSB off a float model
      - Missed by one pixel of ``throughput``, 4.069 LSB from the float model
        of the requirement's merge (exact nine-tap means, the weight rounded

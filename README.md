@@ -75,10 +75,16 @@ and the last CI run are from the RTL of this release.
 Not met or not run in this release, each with its entry in the known
 issues:
 
-- Layout: the block is laid out in 36 parts, and 21 of them are
-  routed and meet setup and hold at both corners with no DRC violation.
-  15 parts have not been laid out, among them `tcn_job_queue`, which needs
-  the machine alone. No layout of the whole block as one exists.
+- Layout and timing after routing: the block is laid out in 36 parts, and
+  384 MHz after routing is not shown. 21 parts have been run to the end.
+  Four of them were run under port budgets that add up to one period
+  across a port: `tcn_merge_accum` meets setup and hold, and
+  `tcn_fetch_sched`, `tcn_ingress_stream` and `tcn_ingress_wr_arb` fail
+  setup by up to 775 ps on paths that cross a part from an input to an
+  output, which such budgets give no time. The other 17 meet setup and
+  hold under earlier budgets that add up to 1.4 periods, so their figures
+  bound no path between parts. 15 parts have not been laid out, and no
+  layout of the whole block as one exists.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.142 of the ideal bytes against at
   most 1.12.
@@ -187,7 +193,7 @@ bytes per pixel, and the output and statistics written once.
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 316 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | met by the 21 of 36 parts run to the end (worst setup 91 ps, worst hold 0.6 ps). 15 parts have not been run | `make pnr` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 4 parts run meets it and 3 fail setup by up to 775 ps on paths through a part; 17 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
 | Idle gap over active dynamic power | <= 10% | 0.47% | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 25.33 mW (0.118 mW in the gap) | `make power` |
