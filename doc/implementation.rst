@@ -296,10 +296,10 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - Layout
    * - tcn_ingress_stream
      - tcn_ingress
-     - 2,656
+     - 2,778
      - 0
-     - 316
-     - passed
+     - 231
+     - failed
    * - tcn_ingress_pyramid
      - tcn_ingress
      - 31,921
@@ -308,46 +308,46 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - not run
    * - tcn_merge_accum
      - tcn_merge
-     - 6,766
+     - 6,782
      - 16
-     - 657
+     - 658
      - passed
    * - tcn_dn_threshold
      - tcn_denoise
      - 10,420
      - 0
-     - 769
+     - 796
      - passed
    * - tcn_merge_weight
      - tcn_merge
-     - 24,761
+     - 30,883
      - 0
-     - 780
+     - 794
      - not run
    * - tcn_dn_filter
      - tcn_denoise
      - 10,058
      - 0
-     - 793
+     - 882
      - not run
    * - tcn_merge_drain
      - tcn_merge
      - 35,993
      - 2
-     - 819
+     - 831
      - not run
    * - tcn_fetch_window
      - tcn_tile_fetch
      - 32,471
      - 36
-     - 820
+     - 850
      - not run
    * - tcn_fetch_sched
      - tcn_tile_fetch
-     - 10,618
+     - 10,413
      - 0
-     - 865
-     - passed
+     - 826
+     - failed
    * - tcn_me_sched
      - tcn_motion_est
      - 8,789
@@ -358,85 +358,85 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - tcn_motion_est
      - 35,545
      - 16
-     - 874
+     - 873
      - not run
    * - tcn_dn_window
      - tcn_denoise
      - 29,819
      - 0
-     - 895
+     - 890
      - not run
    * - tcn_out_rect
      - tcn_out_write
      - 9,622
      - 3
-     - 915
+     - 892
      - passed
    * - tcn_fetch_axi_rd
      - tcn_tile_fetch
      - 11,635
      - 4
-     - 933
+     - 903
      - passed
    * - tcn_me_search
      - tcn_motion_est
      - 20,710
      - 14
-     - 943
+     - 1,013
      - not run
    * - tcn_job_queue
      - tcn_job_ctrl
      - 51,726
      - 0
-     - 993
+     - 414
      - over the limit, not run
    * - tcn_job_regs
      - tcn_job_ctrl
      - 12,958
      - 0
-     - 1,038
+     - 90
      - not run
    * - tcn_ingress_defect
      - tcn_ingress
      - 16,282
      - 14
-     - 1,044
+     - 984
      - not run
    * - tcn_out_curve
      - tcn_out_write
      - 8,323
      - 4
-     - 1,048
+     - 127
      - passed
    * - tcn_ingress_pack
      - tcn_ingress
      - 5,302
      - 3
-     - 1,065
+     - 1,039
      - passed
    * - tcn_ingress_glue
      - tcn_ingress
      - 773
      - 0
-     - 1,172
+     - 1,124
      - passed
    * - tcn_out_write_glue
      - tcn_out_write
      - 1,865
      - 0
-     - 1,203
+     - 196
      - passed
    * - tcn_merge_stats
      - tcn_merge
      - 4,825
      - 0
-     - 1,206
+     - 1,154
      - passed
    * - tcn_job_validate
      - tcn_job_ctrl
      - 3,742
      - 0
-     - 1,239
+     - 1,291
      - passed
    * - tcn_out_axi_wr
      - tcn_out_write
@@ -454,55 +454,55 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - tcn_tile_fetch
      - 2,190
      - 0
-     - 1,510
+     - 1,540
      - passed
    * - tcn_out_stats
      - tcn_out_write
      - 2,329
      - 0
-     - 1,525
+     - 1,421
      - passed
    * - tcn_merge_glue
      - tcn_merge
-     - 11,318
+     - 11,516
      - 0
-     - 1,543
+     - 1,453
      - not run
    * - tcn_merge_pass
      - tcn_merge
      - 1,403
      - 0
-     - 1,616
+     - 1,660
      - passed
    * - tcn_dn_seq
      - tcn_denoise
      - 1,221
      - 0
-     - 1,634
+     - 1,670
      - passed
    * - tcn_denoise_glue
      - tcn_denoise
      - 7,261
      - 0
-     - 1,655
+     - 1,686
      - passed
    * - tcn_dn_store
      - tcn_denoise
      - 11,925
      - 34
-     - 1,691
+     - 1,721
      - not run
    * - tcn_ingress_wr_arb
      - tcn_ingress
-     - 478
+     - 475
      - 0
-     - 2,006
-     - passed
+     - 2,026
+     - failed
    * - tcn_motion_est_glue
      - tcn_motion_est
      - 1,178
      - 0
-     - 2,066
+     - 2,096
      - passed
    * - tcn_job_ctrl_glue
      - tcn_job_ctrl
