@@ -4,7 +4,7 @@ Implementation results
 Synthesis size
 --------------
 
-``make synth`` gives 436,474 standard cells after buffering, 59,992 of them
+``make synth`` gives 448,849 standard cells after buffering, 60,913 of them
 flops, 234 clock-gate cells and 201 RAM macros. The flat netlist keeps the
 unit in the names of flops and macros only, so logic cells are counted for
 the whole block. Flops in the table include the clock gates.
@@ -44,7 +44,7 @@ the whole block. Flops in the table include the clock gates.
      - 14
      - 0
    * - tcn_merge
-     - 13,833
+     - 14,754
      - 0
      - 16
      - 24
@@ -68,7 +68,7 @@ the whole block. Flops in the table include the clock gates.
      - 0
      - 0
    * - total
-     - 60,226
+     - 61,147
      - 36
      - 95
      - 61
@@ -136,7 +136,7 @@ charge each clock edge whatever the enables. Energy per merged frame is the
 active power, dynamic and leakage, times the mean job window, and the
 3840x2160 figure scales it by the pixel count.
 
-The last run of ``make power`` gave these figures over 68,668 job cycles and
+The last run of ``make power`` gave these figures over 68,803 job cycles and
 120,000 gap cycles:
 
 .. list-table::
@@ -147,23 +147,23 @@ The last run of ``make power`` gave these figures over 68,668 job cycles and
      - Job windows
      - Idle gaps
    * - Dynamic power
-     - 25.33 mW
+     - 27.83 mW
      - 0.118 mW
    * - Sequential
-     - 7.05 mW
+     - 7.24 mW
      - 0.116 mW
    * - Combinational
-     - 5.58 mW
+     - 7.88 mW
      - 0.001 mW
    * - Clock
-     - 1.27 mW
+     - 1.30 mW
      - 0.002 mW
    * - RAM macros
-     - 11.43 mW
+     - 11.42 mW
      - 0.000 mW
    * - Leakage
-     - 26.86 mW
-     - 26.92 mW
+     - 26.89 mW
+     - 26.94 mW
 
 In the gaps every unit gate and the pyramid builder's gate are closed, and
 the power left is that of the logic on the free clock:
@@ -183,7 +183,7 @@ the power left is that of the logic on the free clock:
    * - ``u_ingress`` (fork, job completion, frame list)
      - 0.012 mW
    * - other units (gate hold counters) and glue logic
-     - 0.010 mW
+     - 0.009 mW
    * - ``u_ingress.u_pyramid``
      - 0.000 mW
 
@@ -887,17 +887,18 @@ Verilator, where it passes in about a minute. ``GLS_CASE`` selects the case:
    * - ``dv/gls/gls_merge.json`` (default)
      - a 64x64 two-exposure video pair at gains 1 and 2 with a clipped
        highlight and statistics on, without alignment
-     - 7,670
+     - 7,673
    * - ``dv/gls/gls_full.json``
      - a 96x64 two-exposure video pair with alignment, the denoiser, the
        curve and statistics on, the short frame moved by (6, -4)
-     - 14,530
+     - 14,533
 
 Flops without a reset start at random values, as in silicon, and flops with
 a reset and the macro contents start unknown. ``GLS_START=x`` starts every
 flop unknown. ``GLS_ZERO`` lists patterns of flop names that start at 0 in
 either mode, which stands in for a reset on them until the next synthesis.
-A run takes one core. These runs used the netlist of `Synthesis size`_:
+A run takes one core. These runs used the netlist of `Synthesis size`_, four
+at a time beside other work:
 
 .. list-table::
    :header-rows: 1
@@ -910,24 +911,24 @@ A run takes one core. These runs used the netlist of `Synthesis size`_:
      - Result
    * - ``gls_merge``
      - random in flops without a reset
-     - 47 s, 4.8 GB
-     - 9 min 29 s, 1.7 GB
-     - passes in 7,672 cycles
+     - 41 s, 4.9 GB
+     - 8 min 17 s, 1.7 GB
+     - passes in 7,675 cycles
    * - ``gls_merge``
      - unknown in every flop
-     - 53 s, 4.7 GB
-     - 9 min 31 s, 1.7 GB
-     - passes in 7,671 cycles
+     - 34 s, 4.8 GB
+     - 7 min 39 s, 1.7 GB
+     - passes in 7,674 cycles
    * - ``gls_full``
      - unknown in every flop
-     - 46 s, 4.7 GB
-     - 22 min 31 s, 1.7 GB
-     - passes in 14,531 cycles
+     - 41 s, 4.8 GB
+     - 28 min 19 s, 1.7 GB
+     - passes in 14,534 cycles
    * - ``gls_full``
      - random in flops without a reset
-     - 56 s, 4.8 GB
-     - 23 min 45 s, 1.7 GB
-     - passes in 14,532 cycles
+     - 44 s, 4.9 GB
+     - 28 min 26 s, 1.7 GB
+     - passes in 14,535 cycles
 
 ::
 
@@ -973,4 +974,4 @@ the RAM was clocked with an unknown enable. The read is now enabled only
 while the reader is out of its idle state.
 
 CI does not run ``make gls``, because it needs the netlist of ``make synth``,
-which runs outside CI, and one case takes 10 to 20 minutes.
+which runs outside CI, and one case takes 8 to 28 minutes.

@@ -150,12 +150,11 @@ testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
 module. Its last run on a clean clone of this code, with both blocks, took
-33 minutes pinned to six cores (beside the two-core run below, a layout run
-and other builds) and ended with 136 passed, 0 failed. A run pinned to two
-cores with `taskset -c 0,1`, on the tree just before the tone-mapping
-engine's last three test additions and the missing-tlast fix, took 70
-minutes: every check passed except `make mutants`, whose rows 42, 53 and 57
-survived the tests of that tree and are killed by the later ones.
+17 minutes pinned to six cores (beside two gate-level runs) and ended with
+141 passed, 0 failed. A run pinned to two cores with `taskset -c 0,1`, on
+the tree just before one coverage waiver was moved to the line it names,
+took 39 minutes: every check passed except `make coverage`, which stopped on
+that stale waiver.
 
 ## Measured results
 
@@ -172,7 +171,7 @@ bytes per pixel, and the output and statistics written once.
 | Figure | Target | Measured | Case |
 |---|---|---|---|
 | Merge input pixels per cycle, four frames, 1024x768, alignment off | >= 1.8 | 2.662 | `throughput` |
-| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.572 | `throughput_aligned` |
+| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.571 | `throughput_aligned` |
 | Merge input pixels per cycle, four frames, 1024x768, denoiser and curve on | >= 1.8 | 2.661 | `throughput_denoise_curve` |
 | Merge input pixels per cycle, two frames, 1024x768, denoiser on | >= 1.8 | 2.345 | `throughput_denoise` |
 | AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.068 (aligned), 1.051 (denoiser and curve) | `throughput`, `throughput_aligned`, `throughput_denoise_curve` |
@@ -189,16 +188,16 @@ bytes per pixel, and the output and statistics written once.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RTL lines covered | >= 90% | 97.7% | `make coverage` |
-| RTL branches covered | >= 90% | 98.0% | `make coverage` |
+| RTL branches covered | >= 90% | 98.1% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 316 ps | `make synth` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 89.8 ps | `make synth` |
 | Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 4 parts run meets it and 3 fail setup by up to 775 ps on paths through a part; 17 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
-| Idle gap over active dynamic power | <= 10% | 0.47% | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 25.33 mW (0.118 mW in the gap) | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 2.33 uJ (1.13 uJ dynamic) | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.36 mJ (1.14 mJ dynamic) | `make power` |
+| Idle gap over active dynamic power | <= 10% | 0.42% | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 27.83 mW (0.118 mW in the gap) | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 2.45 uJ (1.24 uJ dynamic) | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.48 mJ (1.26 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
 clocks. `make synth` times the netlist after `repair_design` has buffered
