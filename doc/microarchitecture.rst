@@ -313,7 +313,14 @@ row is fetched from word 0 to word ``(P - 1) div 4 + 1``. The words enter a
 four-entry queue. Pair ``p`` of a row takes its 3x3 taps of both lanes from
 the first two entries, which hold words ``p div 4`` and ``p div 4 + 1``, and
 registers them for the weight stage. The queue drops one entry after the
-fourth pair of each word and two entries after the last pair of a row. The
+fourth pair of each word and two entries after the last pair of a row.
+
+The weight stage is 18 cycles deep in each lane and never stalls. It forms
+the tap sums and scaled values, then ``d`` and ``V`` with the product
+``9 A * M9`` split into two partial products, the 16-bit mantissas of ``d``
+and ``V`` from leading-one detectors, the square, the table read and the
+two multiplies of the Newton step, ``p1`` and ``p2``, and finally the
+rounding shift, saturation and clip rules, one multiply per cycle. The
 fetch counts entries that leave in the same cycle as free, so every row of
 two or more pairs takes one cycle per pair, and a full tile of an ``N``-frame
 job takes ``(N - 1) x 512`` cycles plus at most four. A row of one pair
