@@ -884,8 +884,11 @@ Where requests meet
      - the push is validated first; when it is accepted the abort then halts the engine and
        empties the queue, the pushed job included, and when it is refused the write changes
        nothing else and no halt starts
-   * - A curve bank write in the cycle where the last job naming the bank completes
-     - refused with PSLVERR, because the entry is freed at the end of that cycle
+   * - A curve bank write whose setup cycle is the cycle where the last job naming the bank
+       completes, or earlier
+     - refused with PSLVERR, because the lock is checked in the setup cycle and released at
+       the end of the completion cycle. A write accessed up to the third cycle after the job's
+       last B response is refused, and one accessed from the fourth cycle on is taken.
    * - A staging register written while jobs run
      - only the staging copy changes
    * - A write to a curve bank named by a queued or running job
