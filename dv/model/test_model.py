@@ -15,7 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gen_case  # noqa: E402
 import tcn_denoise  # noqa: E402
 import tcn_model as model  # noqa: E402
-from tcn_float import error_figures, float_merge, requirement_merge  # noqa: E402
+from tcn_float import (beyond_ties, error_figures, float_merge,  # noqa: E402
+                       requirement_merge, requirement_ties)
 import tcn_scene as scene  # noqa: E402
 from tcn_regs import registers  # noqa: E402
 
@@ -320,6 +321,37 @@ def test_requirement_model_by_hand():
     image[8:20, 8:20] = 4095
     image = [image] * 4
     assert (requirement_merge(desc, image) == reference_output(image[0], desc)).all()
+
+
+def test_requirement_near_ties():
+    # var 40960 at K 1.0: d 100 gives a penalty of exactly 62.5 and d 150 gives 140.625,
+    # and var 29184 with d 171 gives 256.5, a tie between two weights of 0
+    desc = burst_descriptor(4, 64, 64, clip=1400)
+    for f, noise in ((1, 40960), (2, 40960), (3, 29184)):
+        desc.frame[f].noise_a = [0] * 4
+        desc.frame[f].noise_b = [noise] * 4
+    desc.frame[0].black = [64, 64, 500, 64]
+    desc.frame[1].black = [64, 64, 64, 500]
+    stored = [np.full((64, 64), level) for level in (1064, 1164, 914, 1235)]
+    merged, owners, outputs = requirement_ties(desc, stored)
+    assert (merged == requirement_merge(desc, stored)).all()
+
+    # one entry a pixel, none where the reference or the tied alternate is clipped
+    inside = model.channel_map(64, 64) < 2
+    assert np.array_equal(np.sort(owners), np.flatnonzero(inside))
+    nearest = 16.0 * (256 * 1000 + 193 * 1100 + 115 * 850) / (256 + 193 + 115)
+    turned = 16.0 * (256 * 1000 + 194 * 1100 + 115 * 850) / (256 + 194 + 115)
+    stepped = 16.0 * (256 * 1000 + 193 * 1100 + 114 * 850) / (256 + 193 + 114)
+    assert np.abs(merged[inside] - nearest).max() < 1e-6
+    assert np.abs(outputs - turned).max() < 1e-6
+
+    # the design's output under each weight, correctly rounded
+    base = np.floor(merged + 0.5)
+    for value, beyond in ((nearest, 0), (turned, 0), (stepped, inside.sum())):
+        output = np.where(inside, np.floor(value + 0.5), base)
+        assert beyond_ties(output, merged, owners, outputs)[0] == beyond, (value, beyond)
+    assert abs(beyond_ties(base, merged, owners, outputs)[1] - (turned - nearest)) < 1e-6
+    assert np.abs(np.floor(turned + 0.5) - nearest) > 2
 
 
 # the weight table before the nine-tap sums were kept whole: d and m floored to
