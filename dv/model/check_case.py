@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from tcn_align import record_vectors  # noqa: E402
+from tcn_float import beyond_ties  # noqa: E402
 from tcn_model import OUT_MAX  # noqa: E402
 
 DRAIN_BOUND = 65
@@ -128,6 +129,19 @@ class Checker:
             image, _ = self.output(n)
             self.error_figures(n, "float", image, self.arrays[f"requirement_{n}"])
             self.error_figures(n, "own_weights", image, self.arrays[f"float_{n}"])
+            self.tie_figures(n, image)
+
+    # every pixel the float model misses by more than half an LSB must sit at a near tie
+    def tie_figures(self, n, image):
+        if f"tie_pixels_{n}" not in self.arrays.files:
+            self.report(f"job{n}.float_beyond_tie", "missing", "0", False)
+            return
+        owners = self.arrays[f"tie_pixels_{n}"]
+        beyond, shift = beyond_ties(image, self.arrays[f"requirement_{n}"], owners,
+                                    self.arrays[f"tie_outputs_{n}"])
+        self.report(f"job{n}.float_beyond_tie", beyond, "0", beyond == 0)
+        self.report(f"job{n}.float_tie_pixels", len(np.unique(owners)), "-", True)
+        self.report(f"job{n}.float_tie_shift", f"{math.ceil(shift * 1000) / 1000:.3f}", "-", True)
 
     def check_psnr(self, spec):
         n = spec.get("job", 0)

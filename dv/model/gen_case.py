@@ -869,8 +869,11 @@ class CaseBuilder:
             arrays[f"merged_{n}"] = merged.output
             arrays[f"float_{n}"] = tcn_float.float_merge(d, result.stored, merged.weights,
                                                          merged.fallback, result.vectors)
-            arrays[f"requirement_{n}"] = tcn_float.requirement_merge(d, result.stored,
-                                                                     result.vectors)
+            requirement, owners, outputs = tcn_float.requirement_ties(d, result.stored,
+                                                                      result.vectors)
+            arrays[f"requirement_{n}"] = requirement
+            arrays[f"tie_pixels_{n}"] = owners
+            arrays[f"tie_outputs_{n}"] = outputs
             reference = result.stored[d.ref_index]
             arrays[f"ref_stored_{n}"] = reference
             job = next(j for j in self.accepted_jobs if j.desc.job_id == d.job_id)
