@@ -195,7 +195,8 @@ class Job:
         for capture, frame in zip(self.captures, self.capture_frames):
             signal = scene.capture_signal(self.scene, capture)
             raw = scene.expose(signal, desc.frame[frame].black, self.rng,
-                               self.noise.get("photon_gain"), self.noise.get("read_noise", 0.0))
+                               self.noise.get("photon_gain"), self.noise.get("read_noise", 0.0),
+                               self.noise.get("shot", "poisson"))
             for x, y, value in defects:
                 raw[y, x] = value
             self.signals.append(signal)

@@ -87,6 +87,15 @@ def make_scene(spec, width, height, bayer, rng):
     else:
         base = smooth_texture(height, width, rng, low, high)
 
+    # a logarithmic scale keeps the span's end points and spreads the levels evenly in stops
+    scale = spec.get("scale", "linear")
+    if scale == "log":
+        if low <= 0 or high <= low:
+            raise ValueError("a logarithmic scale needs 0 < low < high")
+        base = low * (high / low) ** ((base - low) / (high - low))
+    elif scale != "linear":
+        raise ValueError(f"unknown scale {scale}")
+
     if spec.get("color", True):
         response = np.array(COLOR_RESPONSE)[bayer_colors(height, width, bayer)]
         base = base * response
@@ -135,18 +144,24 @@ def capture_signal(scene, capture):
     return signal
 
 
-def expose(signal, black, rng, photon_gain=None, read_noise=0.0):
+def expose(signal, black, rng, photon_gain=None, read_noise=0.0, shot="poisson"):
     height, width = signal.shape
     channel = 2 * (np.arange(height)[:, None] % 2) + (np.arange(width)[None, :] % 2)
     black_map = np.asarray(black, dtype=np.float64)[channel]
     mean = np.maximum(signal, 0.0)
-    if photon_gain:
-        electrons = rng.poisson(mean / photon_gain)
-        value = electrons * photon_gain
+    if shot == "gaussian":
+        spread = np.sqrt((photon_gain or 0.0) * mean + read_noise * read_noise)
+        value = mean + spread * rng.normal(0.0, 1.0, size=signal.shape)
+    elif shot != "poisson":
+        raise ValueError(f"unknown shot noise {shot}")
     else:
-        value = mean
-    if read_noise:
-        value = value + rng.normal(0.0, read_noise, size=signal.shape)
+        if photon_gain:
+            electrons = rng.poisson(mean / photon_gain)
+            value = electrons * photon_gain
+        else:
+            value = mean
+        if read_noise:
+            value = value + rng.normal(0.0, read_noise, size=signal.shape)
     return np.clip(np.rint(value + black_map), 0, RAW_MAX).astype(np.int64)
 
 

@@ -688,6 +688,13 @@ def test_scene_noise_and_shifts():
     assert abs(variance - (0.5 * 900 + 9 + 1 / 12)) < 0.05 * variance
     assert abs(first.mean() - 964) < 0.5
 
+    for level in (900.0, 10.0):
+        gaussian = scene.expose(np.full((256, 256), level), [64] * 4, np.random.default_rng(1),
+                                2.7, 4.0, "gaussian")
+        variance = gaussian.astype(np.float64).var()
+        assert abs(variance - (2.7 * level + 16 + 1 / 12)) < 0.05 * variance
+        assert abs(gaussian.mean() - (level + 64)) < 0.5
+
     truth = scene.Scene(np.arange(64 * 64, dtype=np.float64).reshape(64, 64))
     moved = scene.capture_signal(truth, scene.Capture(shift=(4, -2),
                                                       region_shifts=[(0, 0, 8, 8, 2, 2)]))
