@@ -15,7 +15,7 @@ def nine_tap_sum(image):
 
 # The weight table keeps t within this of the exact penalty, so t can round
 # either way where the penalty lies within this less one half of a tie.
-PENALTY_BOUND = 0.53
+PENALTY_BOUND = 0.55
 
 
 # The requirement's weights in double precision, with exact nine-tap means. The

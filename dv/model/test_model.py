@@ -15,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gen_case  # noqa: E402
 import tcn_denoise  # noqa: E402
 import tcn_model as model  # noqa: E402
-from tcn_float import (beyond_ties, error_figures, float_merge,  # noqa: E402
+from tcn_float import (PENALTY_BOUND, beyond_ties, error_figures, float_merge,  # noqa: E402
                        requirement_merge, requirement_ties)
 import tcn_scene as scene  # noqa: E402
 from tcn_regs import registers  # noqa: E402
@@ -226,9 +226,10 @@ def test_weight_against_formula():
         inside = w > 0
         error = np.abs(t - ideal)
         assert (w[d9 == 0] == 256).all()
-        stray = np.count_nonzero(error[inside] > 0.55)
+        stray = np.count_nonzero(error[inside] > PENALTY_BOUND)
         assert stray == 0, f"{stray} penalties stray, largest {error[inside].max()}"
-        assert (ideal[~inside] >= 255.45).all(), f"weight 0 at penalty {ideal[~inside].min()}"
+        zero = ideal[~inside]
+        assert (zero >= 256 - PENALTY_BOUND).all(), f"weight 0 at penalty {zero.min()}"
         partial += np.count_nonzero((w > 0) & (w < 256))
 
         for i in rng.choice(len(w), 3000, replace=False):
