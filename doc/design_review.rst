@@ -418,12 +418,17 @@ covers it. Where a row's test does not reach the whole case, the row says so.
    * - 38
      - On a scene where one Q0.8 step of an alternate's weight moves the
        output by several LSB (an alternate far from the reference at a low
-       weight), any disagreement with the formula's rounding shows. Near a
-       tie no finite precision gives the formula's step.
+       weight), any disagreement with the formula's rounding shows. In a
+       1:4:16 bracket the step of the 15.996-gain frame is 36 LSB at a pixel
+       whose exact penalty is 0.011 from a tie, because that frame's
+       variance lets it keep a weight at large differences.
      - medium
-     - None in the design. The residue is measured and listed in the known
-       issues.
-     - the float figures of ``throughput``
+     - None in the design, which would need an exact comparison about 70
+       bits wide. The known issues give the size of the step and list the
+       misses, and every float-bound case checks that each pixel off by more
+       than 0.5 LSB is explained by a near tie.
+     - ``accuracy_bracket16``, and ``float_beyond_tie`` in every float-bound
+       case
    * - 39
      - With port budgets of 0.3 T on each side, a path from a flop in one
        layout part to a flop in the next could take 0.7 T in each, so the

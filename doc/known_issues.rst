@@ -66,17 +66,24 @@ Targets missed or not measured
        tree step at the flow's buffer limit. The 17 parts laid out under the
        earlier budgets bound no path between parts.
    * - Never more than 4 LSB off a float model
-     - Missed by one pixel of ``throughput``, 4.069 LSB from the float model
-       of the requirement's merge (exact nine-tap means, the weight rounded
-       to the nearest Q0.8 step). Its exact penalty is 191.49987, within the
-       0.03 of a tie where the weight table, whose ``t`` is within 0.53 of
-       the exact value, may round the other way, and the only other
-       unclipped alternates there have weight 0, so one Q0.8 step moves the
-       output by about 4 LSB. 99.9855% of the job's pixels are within 1 LSB.
-       The other six cases that measure the target meet both figures
-       (99.975% or more within 1 LSB, at most 3.73 LSB). Near a tie no
-       finite precision gives the formula's step, so a scene can always put
-       a pixel there.
+     - Missed near rounding ties of the weight. The weight table keeps the
+       penalty within 0.55 of the exact value (interface specification,
+       Weights), so where an alternate's exact penalty lies within 0.05 of a
+       tie its weight can be one Q0.8 step off the float model's. The output
+       then differs by ``16 |v_f - u / 16| / (256 W)`` LSB for that step,
+       with ``v_f`` the alternate's scaled value in pixel units, ``u`` the
+       output and ``W`` the weight sum in units of 1.0. A frame of high gain
+       is noisier at the reference exposure, so its variance lets it keep a
+       weight at larger differences, and the error grows with the frame's
+       gain. At equal exposure it is a few LSB (4.069 LSB at one pixel of
+       ``throughput``). In ``accuracy_bracket16``, a 1:4:16 bracket, it is
+       36.2 LSB at one pixel. The share within 1 LSB is met in every case
+       (99.92% or more). Every case that measures the
+       target checks that each pixel more than 0.5 LSB from the float model
+       is within 0.5 LSB of the float output under some other rounding of
+       its near-tie weights (``float_beyond_tie`` is 0 in all of them). Only
+       an exact comparison of the products behind the penalty, about 70 bits
+       wide, settles a near tie, and the design makes none.
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so
@@ -149,9 +156,20 @@ the excused figure.
        ``axi_byte_ratio`` at 1.1422.
    * - ``top/throughput``
      - One pixel of this four-frame 1024 x 768 job, at (886, 591), is 4.069
-       LSB from the float model of the accuracy target (see the target
-       above). The entry excuses ``job0.float_max_error`` at 4.069. Its
-       share within 1 LSB (99.9855%), merge rate and byte count pass.
+       LSB from the float model of the accuracy target, at a near tie of an
+       alternate's weight (see the target above). The entry excuses
+       ``job0.float_max_error`` at 4.069. Its share within 1 LSB (99.9855%),
+       near-tie check, merge rate and byte count pass.
+   * - ``top/accuracy_bracket16``
+     - A static 256 x 192 bracket at gains 1.0, 4.0 and 15.996, with a scene
+       spread evenly in stops from 40 to 30,000. One pixel, at (225, 49), is
+       36.224 LSB from the float model: the exact penalty of the 15.996-gain
+       frame is 241.511, the design's weight is 15 against the float model's
+       14, and with ``v_f`` at 2383.4, the output at 1769.9 and ``W`` at
+       1.059 that step is 36.2 LSB (see the target above). The entry
+       excuses ``job0.float_max_error`` at 36.224. The design matches the
+       reference model bit for bit, and the share within 1 LSB (99.9226%)
+       and the near-tie check pass.
 
 Weaknesses
 ----------

@@ -220,6 +220,10 @@ every byte written with the model's memory image.
    * - ``accuracy_poisson8``
      - The same scene with Poisson-like noise, ``A`` 256 and ``B`` 16,
        against the float model.
+   * - ``accuracy_bracket16``
+     - A static 1:4:16 bracket of a scene spread evenly in stops from 40 to
+       30,000, with Gaussian noise of variance ``2.7 s + 16``, against the
+       float model.
    * - ``cover_bracket8``
      - An eight-frame bracket with a highlight clipped in every frame but
        the shortest, and a tile rejected in every alternate that must
@@ -798,23 +802,24 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        ``align_independent4``, with AW and W ready in 70% of cycles.
    * - Within 1 LSB of 20 bits on 99.9% of pixels and never more than 4
        LSB
-     - ``accuracy_static8``, ``accuracy_poisson8``, ``float_bound``,
-       ``psnr``, ``throughput``, ``throughput_aligned`` and ``video_pair``
-       measure ``float_within_1`` and ``float_max_error`` against the float
-       model of the target. It is the requirement's merge in double
-       precision, with exact nine-tap means of ``d`` and ``m``, the penalty
-       ``256 (K / 16) d^2 / var`` rounded to the nearest integer as the
-       interface specification states, and its clip and fallback rules.
-       Every case meets the share within 1 LSB (99.975% or more), and every
-       case but ``throughput`` meets the largest error. In ``throughput`` one
-       pixel is 4.069 LSB off: its exact penalty is 191.49987, the weight
-       table rounds it up, and the only other unclipped alternates there have
-       weight 0, so one Q0.8 step moves the output by about 4 LSB. That
-       figure is a listed known failure. ``model/self_test`` shows that
-       ``accuracy_static8`` misses the target with ``d`` and ``m`` floored to
-       whole pixels. The ``own_weights`` figures of the same cases measure
-       accumulation and normalization against a float merge with the model's
-       own weights and fallback frame.
+     - ``accuracy_static8``, ``accuracy_poisson8``, ``accuracy_bracket16``,
+       ``float_bound``, ``psnr``, ``throughput``, ``throughput_aligned`` and
+       ``video_pair`` measure ``float_within_1`` and ``float_max_error``
+       against the float model of the target. It is the requirement's merge
+       in double precision, with exact nine-tap means of ``d`` and ``m``, the
+       penalty ``256 (K / 16) d^2 / var`` rounded to the nearest integer as
+       the interface specification states, and its clip and fallback rules.
+       The same cases check ``float_beyond_tie``: every pixel more than 0.5
+       LSB from the float model must be within 0.5 LSB of the float output
+       under some other rounding of the weights whose exact penalty lies
+       within 0.05 of a tie. The misses of the largest error, in
+       ``throughput`` and ``accuracy_bracket16``, are listed known failures.
+       ``model/self_test`` shows that ``accuracy_static8`` misses the target
+       with ``d`` and ``m`` floored to whole pixels, and that the near-tie
+       check counts a step of a weight that is not near a tie. The
+       ``own_weights`` figures of the same cases measure accumulation and
+       normalization against a float merge with the model's own weights and
+       fallback frame.
    * - PSNR gain of a static eight-frame burst of at least 8.5 dB
      - ``psnr``
    * - AXI bytes per job at most 1.12 of ideal
