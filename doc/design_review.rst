@@ -419,7 +419,7 @@ covers it. Where a row's test does not reach the whole case, the row says so.
      - On a scene where one Q0.8 step of an alternate's weight moves the
        output by several LSB (an alternate far from the reference at a low
        weight), any disagreement with the formula's rounding shows. In a
-       1:4:16 bracket the step of the 15.996-gain frame is 36 LSB at a pixel
+       1:4:16 bracket the step of the 15.996-gain frame moves the output by 36.354 LSB at a pixel
        whose exact penalty is 0.011 from a tie, because that frame's
        variance lets it keep a weight at large differences.
      - medium

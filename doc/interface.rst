@@ -789,11 +789,12 @@ the 9 taps are the pixel and its same-color neighbors at offsets of 0 and
 ``t`` is ``256 * (K / 16) * D^2 / var`` rounded to the nearest integer, where
 ``D = |D9| / 2304`` and ``var = max(1, A * max(M9, 0) / 589824 + B)`` are the
 mean absolute difference and the variance in pixel units. The truncated
-mantissas, reciprocal and ``p1`` lower ``t`` by less than 0.0002 of its
+mantissas, reciprocal and ``p1`` lower ``t`` by less than 0.00019 of its
 value, and the floor in ``V`` and its mantissa raise it by less than 0.0001,
 so ``t`` is within 0.55 of that value wherever it is at most 256. ``w`` is
 therefore the weight in Q0.8 rounded to the nearest step, except where the
-exact value lies within 0.05 of a tie. ``w`` lies in 0 to 256. The clip rules then apply:
+exact value lies within 0.05 of a tie. ``w`` lies in 0 to 256. The clip
+rules then apply:
 
 * the reference weight is 256, or 0 where the reference is clipped;
 * an alternate that is clipped gets weight 0;

@@ -66,24 +66,22 @@ Targets missed or not measured
        tree step at the flow's buffer limit. The 17 parts laid out under the
        earlier budgets bound no path between parts.
    * - Never more than 4 LSB off a float model
-     - Missed near rounding ties of the weight. The weight table keeps the
-       penalty within 0.55 of the exact value (interface specification,
-       Weights), so where an alternate's exact penalty lies within 0.05 of a
-       tie its weight can be one Q0.8 step off the float model's. The output
-       then differs by ``16 |v_f - u / 16| / (256 W)`` LSB for that step,
+     - Missed at near ties of the weight's rounding. Where an alternate's
+       exact penalty lies that close to a tie (interface specification,
+       Weights), its weight can be one Q0.8 step off the float model's, and
+       the output then differs by about ``16 |v_f - u / 16| / (256 W)`` LSB,
        with ``v_f`` the alternate's scaled value in pixel units, ``u`` the
        output and ``W`` the weight sum in units of 1.0. A frame of high gain
        is noisier at the reference exposure, so its variance lets it keep a
        weight at larger differences, and the error grows with the frame's
-       gain. At equal exposure it is a few LSB (4.069 LSB at one pixel of
-       ``throughput``). In ``accuracy_bracket16``, a 1:4:16 bracket, it is
-       36.2 LSB at one pixel. The share within 1 LSB is met in every case
-       (99.92% or more). Every case that measures the
-       target checks that each pixel more than 0.5 LSB from the float model
-       is within 0.5 LSB of the float output under some other rounding of
-       its near-tie weights (``float_beyond_tie`` is 0 in all of them). Only
-       an exact comparison of the products behind the penalty, about 70 bits
-       wide, settles a near tie, and the design makes none.
+       gain. At equal exposure such a step moves the float output by up to
+       8.2 LSB (``float_tie_shift`` of ``throughput_aligned``), and the
+       design is 4.069 LSB off at one pixel of ``throughput``. In the 1:4:16
+       bracket ``accuracy_bracket16`` it is 36.224 LSB off at one pixel. The
+       share within 1 LSB is met in every case (99.92% or more), and
+       ``float_beyond_tie`` is 0 in every case, so every pixel more than 0.5
+       LSB off is explained by near ties. Only an exact comparison of the products behind the
+       penalty settles a near tie, and the design makes none.
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so
@@ -161,15 +159,15 @@ the excused figure.
        ``job0.float_max_error`` at 4.069. Its share within 1 LSB (99.9855%),
        near-tie check, merge rate and byte count pass.
    * - ``top/accuracy_bracket16``
-     - A static 256 x 192 bracket at gains 1.0, 4.0 and 15.996, with a scene
-       spread evenly in stops from 40 to 30,000. One pixel, at (225, 49), is
-       36.224 LSB from the float model: the exact penalty of the 15.996-gain
-       frame is 241.511, the design's weight is 15 against the float model's
-       14, and with ``v_f`` at 2383.4, the output at 1769.9 and ``W`` at
-       1.059 that step is 36.2 LSB (see the target above). The entry
-       excuses ``job0.float_max_error`` at 36.224. The design matches the
-       reference model bit for bit, and the share within 1 LSB (99.9226%)
-       and the near-tie check pass.
+     - A static 256 x 192 bracket at gains 1.0, 4.0 and 15.996 of a scene
+       from 40 to 30,000 DN on a logarithmic scale. One pixel, at (225, 49),
+       is 36.224 LSB from the float model. The exact penalty of the
+       15.996-gain frame is 241.511 and the design's weight is 15 against
+       the float model's 14. That step moves the float output by 36.354 LSB,
+       and the design's rounding to 28319 leaves 36.224 (see the target
+       above). The entry excuses ``job0.float_max_error`` at 36.224. The
+       design matches the reference model bit for bit, and the share within
+       1 LSB (99.9226%) and the near-tie check pass.
 
 Weaknesses
 ----------

@@ -885,10 +885,10 @@ Where requests meet
        empties the queue, the pushed job included, and when it is refused the write changes
        nothing else and no halt starts
    * - A curve bank write whose setup cycle is the cycle where the last job naming the bank
-       completes, or earlier
+       completes
      - refused with PSLVERR, because the lock is checked in the setup cycle and released at
-       the end of the completion cycle. A write accessed up to the third cycle after the job's
-       last B response is refused, and one accessed from the fourth cycle on is taken.
+       the end of the completion cycle, so a write whose access cycle falls up to the third
+       cycle after the job's last B response is refused and a later one is taken
    * - A staging register written while jobs run
      - only the staging copy changes
    * - A write to a curve bank named by a queued or running job

@@ -221,9 +221,9 @@ every byte written with the model's memory image.
      - The same scene with Poisson-like noise, ``A`` 256 and ``B`` 16,
        against the float model.
    * - ``accuracy_bracket16``
-     - A static 1:4:16 bracket of a scene spread evenly in stops from 40 to
-       30,000, with Gaussian noise of variance ``2.7 s + 16``, against the
-       float model.
+     - A static 1:4:16 bracket of a scene from 40 to 30,000 DN on a
+       logarithmic scale, with Gaussian noise of variance ``2.7 s + 16`` for
+       a noiseless signal ``s`` in DN, against the float model.
    * - ``cover_bracket8``
      - An eight-frame bracket with a highlight clipped in every frame but
        the shortest, and a tile rejected in every alternate that must
@@ -809,11 +809,10 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        in double precision, with exact nine-tap means of ``d`` and ``m``, the
        penalty ``256 (K / 16) d^2 / var`` rounded to the nearest integer as
        the interface specification states, and its clip and fallback rules.
-       The same cases check ``float_beyond_tie``: every pixel more than 0.5
-       LSB from the float model must be within 0.5 LSB of the float output
-       under some other rounding of the weights whose exact penalty lies
-       within 0.05 of a tie. The misses of the largest error, in
-       ``throughput`` and ``accuracy_bracket16``, are listed known failures.
+       The same cases check ``float_beyond_tie``, which counts the pixels
+       that a near tie of the weight does not explain. The misses of the
+       largest error, in ``throughput`` and ``accuracy_bracket16``, are
+       listed known failures.
        ``model/self_test`` shows that ``accuracy_static8`` misses the target
        with ``d`` and ``m`` floored to whole pixels, and that the near-tie
        check counts a step of a weight that is not near a tie. The

@@ -96,12 +96,9 @@ issues:
   one figure at its measured value, and every other check of the case
   still decides `make test`.
 - Accuracy: near a rounding tie of an alternate's weight the output can be
-  one Q0.8 step of that weight away from the float model, which is
-  `16 |v_f - u / 16| / (256 W)` LSB and grows with the frame's gain
-  (`v_f` its scaled value in pixel units, `u` the output, `W` the weight
-  sum in units of 1.0). This puts one pixel of `throughput` 4.069 LSB off
-  and one pixel of the 1:4:16 bracket `accuracy_bracket16` 36.2 LSB off,
-  against at most 4.
+  one Q0.8 step of that weight from the float model, a step that grows with
+  the frame's gain. One pixel of `throughput` is 4.069 LSB off and one of
+  the 1:4:16 bracket `accuracy_bracket16` 36.224 LSB, against at most 4.
 
 No known issue is a data corruption, a hang or a lost interrupt.
 
@@ -186,8 +183,8 @@ bytes per pixel, and the output and statistics written once.
 | AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.092 | `align_three_seeds` |
 | AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.108 | `align_independent4` |
 | AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.142 (missed, see known issues) | `align_independent8` |
-| Pixels within 1 LSB of the float model | >= 99.9% | 99.975% to 100%, and 99.922% in `accuracy_bracket16` | `accuracy_static8`, `accuracy_poisson8`, `float_bound`, `psnr`, `throughput`, `throughput_aligned`, `video_pair`, `accuracy_bracket16` |
-| Largest error against the float model | <= 4 LSB | 0.50 to 3.73 LSB, 4.069 LSB in `throughput` and 36.2 LSB in the 1:4:16 bracket `accuracy_bracket16`, each at a near tie of an alternate's weight (missed, see known issues) | same |
+| Pixels within 1 LSB of the float model | >= 99.9% | 99.975% to 100%, and 99.9226% in `accuracy_bracket16` | `accuracy_static8`, `accuracy_poisson8`, `float_bound`, `psnr`, `throughput`, `throughput_aligned`, `video_pair`, `accuracy_bracket16` |
+| Largest error against the float model | <= 4 LSB | 0.50 to 3.73 LSB, 4.069 LSB in `throughput` and 36.224 LSB in `accuracy_bracket16` (missed, see known issues) | same |
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.82 dB | `psnr` |
 
 | Figure | Target | Measured | Make target |
