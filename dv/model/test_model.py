@@ -187,6 +187,19 @@ def test_weight_by_hand():
     check(289, 0, 0, 1, 255)
 
 
+def test_weight_worst_truncations():
+    # Every truncation is near its largest loss and t rounds down from just
+    # below a half. In the last case the floor in V raises t and it rounds up.
+    bound = Fraction(str(PENALTY_BOUND))
+    for args in ((2131903, 134698429, 56545, 9, 239), (-4267263, 120753004, 64246, 11, 61),
+                 (3902, 640681, 1, 0, 6)):
+        w, t, _ = scalar_weight(*args)
+        assert int(model.weight(*args)) == w, args
+        ideal = ideal_penalty(*args)
+        assert 0 < w < 256 and ideal <= 256, (args, w, float(ideal))
+        assert abs(t - ideal) <= bound, (args, t, float(ideal))
+
+
 def random_weight_inputs(rng, count):
     def pick(extremes, values):
         chosen = rng.integers(0, 2 * len(extremes), count)
