@@ -419,9 +419,10 @@ covers it. Where a row's test does not reach the whole case, the row says so.
      - On a scene where one Q0.8 step of an alternate's weight moves the
        output by several LSB (an alternate far from the reference at a low
        weight), any disagreement with the formula's rounding shows. In a
-       1:4:16 bracket the step of the 15.996-gain frame moves the output by 36.354 LSB at a pixel
-       whose exact penalty is 0.011 from a tie, because that frame's
-       variance lets it keep a weight at large differences.
+       1:4:16 bracket one step of the 15.996-gain frame's weight moves the
+       output by 36.354 LSB at a pixel whose exact penalty is 0.011 from a
+       tie, because that frame's variance lets it keep a weight at large
+       differences.
      - medium
      - None in the design, which would need an exact comparison about 70
        bits wide. The known issues give the size of the step and list the

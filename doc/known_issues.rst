@@ -75,13 +75,14 @@ Targets missed or not measured
        is noisier at the reference exposure, so its variance lets it keep a
        weight at larger differences, and the error grows with the frame's
        gain. At equal exposure such a step moves the float output by up to
-       8.2 LSB (``float_tie_shift`` of ``throughput_aligned``), and the
+       8.173 LSB (``float_tie_shift`` of ``throughput_aligned``), and the
        design is 4.069 LSB off at one pixel of ``throughput``. In the 1:4:16
        bracket ``accuracy_bracket16`` it is 36.224 LSB off at one pixel. The
        share within 1 LSB is met in every case (99.92% or more), and
        ``float_beyond_tie`` is 0 in every case, so every pixel more than 0.5
-       LSB off is explained by near ties. Only an exact comparison of the products behind the
-       penalty settles a near tie, and the design makes none.
+       LSB off is explained by near ties. Only an exact comparison of the
+       products behind the penalty settles a near tie, and the design makes
+       none.
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so

@@ -812,13 +812,12 @@ check it. "Bit-exact" means the memory image is compared with the model's.
        The same cases check ``float_beyond_tie``, which counts the pixels
        that a near tie of the weight does not explain. The misses of the
        largest error, in ``throughput`` and ``accuracy_bracket16``, are
-       listed known failures.
-       ``model/self_test`` shows that ``accuracy_static8`` misses the target
-       with ``d`` and ``m`` floored to whole pixels, and that the near-tie
-       check counts a step of a weight that is not near a tie. The
-       ``own_weights`` figures of the same cases measure accumulation and
-       normalization against a float merge with the model's own weights and
-       fallback frame.
+       listed known failures. ``model/self_test`` shows that
+       ``accuracy_static8`` misses the target with ``d`` and ``m`` floored to
+       whole pixels, and that the near-tie check counts a step of a weight
+       that is not near a tie. The ``own_weights`` figures of the same cases
+       measure accumulation and normalization against a float merge with the
+       model's own weights and fallback frame.
    * - PSNR gain of a static eight-frame burst of at least 8.5 dB
      - ``psnr``
    * - AXI bytes per job at most 1.12 of ideal
