@@ -151,12 +151,9 @@ must finish within 45 minutes on 8 cores and 75 minutes on 2. Given together,
 testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
-module. Its last run on a clean clone of this code, with both blocks, took
-17 minutes pinned to six cores (beside two gate-level runs) and ended with
-141 passed, 0 failed. A run pinned to two cores with `taskset -c 0,1`, on
-the tree just before one coverage waiver was moved to the line it names,
-took 39 minutes: every check passed except `make coverage`, which stopped on
-that stale waiver.
+module. Its last run on a clean clone of this code, with both blocks,
+pinned to two cores with `taskset -c 0,1`, took 47 minutes and ended with
+141 passed, 0 failed, all 60 mutants killed, proved or waived.
 
 ## Measured results
 
