@@ -2,12 +2,15 @@ FORMAL_DIR := dv/formal
 FORMAL_OUT := $(abspath $(BUILD))/formal
 
 # proof name and sby task, one entry per run, the longest first for -j4
-FORMAL_RUNS := \
+FORMAL_RUNS_hdr := \
   job_queue:prove out_axi_wr:prove fetch_axi_rd:prove out_rect:bmc \
   fetch_sched:prove out_axi_wr:cover_beats fetch_sched:cover out_axi_wr:cover_ids \
   fetch_axi_rd:cover out_axi_wr:cover job_queue:cover out_rect:cover \
   out_beat_fifo:prove out_beat_fifo:cover
 
+FORMAL_RUNS_ltm :=
+
+FORMAL_RUNS := $(foreach block,$(BLOCK),$(FORMAL_RUNS_$(block)))
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_RUNS)))
 
 .PHONY: formal $(FORMAL_TARGETS)
