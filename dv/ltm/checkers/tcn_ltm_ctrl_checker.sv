@@ -1,14 +1,18 @@
 module tcn_ltm_ctrl_checker
+  import tcn_pkg::APB_ADDR_W;
   import tcn_ltm_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic s_apb_psel_i,
-    input logic s_apb_penable_i,
-    input logic s_apb_pready_o,
-    input logic s_apb_pslverr_o,
-    input logic irq_o,
+    input logic                  s_apb_psel_i,
+    input logic                  s_apb_penable_i,
+    input logic                  s_apb_pwrite_i,
+    input logic [APB_ADDR_W-1:0] s_apb_paddr_i,
+    input logic [           3:0] s_apb_pstrb_i,
+    input logic                  s_apb_pready_o,
+    input logic                  s_apb_pslverr_o,
+    input logic                  irq_o,
 
     input tcn_ltm_job_t    job_o,
     input tcn_ltm_curves_t curves_o,
@@ -24,6 +28,8 @@ module tcn_ltm_ctrl_checker
     input logic recon_done_i,
     input logic apply_done_i,
     input logic wr_idle_i,
+    input logic rd_err_valid_i,
+    input logic wr_err_valid_i,
 
     input logic [2:0] queue_count,
     input logic [1:0] bank_busy,
@@ -35,11 +41,19 @@ module tcn_ltm_ctrl_checker
     input logic       curve_write,
     input logic       curve_bank,
     input logic       push_done,
-    input logic [3:0] push_code
+    input logic [3:0] push_code,
+
+    input tcn_ltm_desc_t   staging,
+    input tcn_ltm_layout_t layout,
+    input logic            refuse_halted,
+    input logic            halt_cause_set
 );
 
   localparam int unsigned MaxWaitStates = 16;
   localparam int unsigned HaltIdleBound = 5;
+  localparam int unsigned CauseBound = 5;
+  localparam int unsigned IndexW = $clog2(LTM_QUEUE_DEPTH);
+  localparam logic [2:0] QueueFull = 3'(LTM_QUEUE_DEPTH);
   localparam int unsigned Units = 5;
 
   logic [      4:0] wait_states_q;
@@ -86,8 +100,75 @@ module tcn_ltm_ctrl_checker
                                          && (queue_count < 3'(LTM_QUEUE_DEPTH)))
   else $error("push accepted while halted or full");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |-> !busy && !halt_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start |-> !busy && !halt_o && !halted_q)
   else $error("job started while another runs or during a halt");
+
+  // queue model, one whole job per entry
+  tcn_ltm_job_t [LTM_QUEUE_DEPTH-1:0] model_job_q;
+  tcn_ltm_job_t                       model_started_q;
+  logic         [         IndexW-1:0] model_head_q;
+  logic         [         IndexW-1:0] model_tail_q;
+  logic         [                2:0] model_count_q;
+  logic         [                1:0] model_banks;
+  logic                               push_accepted;
+
+  assign push_accepted = push_done && (push_code == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_head_q  <= '0;
+      model_tail_q  <= '0;
+      model_count_q <= '0;
+    end else if (halt_start) begin
+      model_head_q  <= '0;
+      model_tail_q  <= '0;
+      model_count_q <= '0;
+    end else begin
+      model_count_q <= model_count_q + 3'(push_accepted) - 3'(job_done);
+      if (push_accepted) begin
+        model_tail_q <= model_tail_q + 1'b1;
+      end
+      if (job_done) begin
+        model_head_q <= model_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_accepted) begin
+      model_job_q[model_tail_q] <= '{desc: staging, layout: layout};
+    end
+    if (job_start) begin
+      model_started_q <= model_job_q[model_head_q];
+    end
+  end
+
+  always_comb begin
+    model_banks = '0;
+    for (int i = 0; i < LTM_QUEUE_DEPTH; i++) begin
+      if (3'(IndexW'(i - 32'(model_head_q))) < model_count_q) begin
+        model_banks[model_job_q[i].desc.ctrl.curve_bank] = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count == model_count_q)
+  else $error("queue count %0d differs from pushes minus completions", queue_count);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_done |-> busy && (model_count_q != '0))
+  else $error("job completed with an empty queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_done && (model_count_q == QueueFull) |-> push_code == (refuse_halted ? 4'd1 : 4'd2))
+  else $error("push to a full queue answered with code %0d", push_code);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |=> job_o == model_started_q)
+  else $error("job started out of push order or with another descriptor");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_busy == model_banks)
+  else $error("curve bank lock %b differs from the queued jobs", bank_busy);
 
   // shadow set and curves
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(job_start) |-> $stable(job_o))
@@ -98,6 +179,25 @@ module tcn_ltm_ctrl_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) curve_write |-> !bank_busy[curve_bank])
   else $error("curve bank %0d written while a job names it", curve_bank);
+
+  // the lock is read in the setup cycle
+  logic       curve_setup;
+  logic [7:0] curve_word;
+  logic       curve_word_valid;
+
+  assign curve_setup = s_apb_psel_i && !s_apb_penable_i && s_apb_pwrite_i && s_apb_paddr_i[11];
+  assign curve_word = s_apb_paddr_i[9:2];
+  assign curve_word_valid = (curve_word <= 8'd32)
+                            || ((curve_word >= 8'd64) && (curve_word < 8'd144));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      curve_setup && model_banks[s_apb_paddr_i[10]] |=> s_apb_pready_o && s_apb_pslverr_o)
+  else $error("write to a locked curve bank not refused");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      curve_setup && !model_banks[s_apb_paddr_i[10]] && curve_word_valid && (s_apb_pstrb_i == 4'hF)
+      |=> s_apb_pready_o && !s_apb_pslverr_o)
+  else $error("write to a free curve bank refused");
 
   // passes
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_start_o |=> !pass_start_o)
@@ -188,6 +288,50 @@ module tcn_ltm_ctrl_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_idle_cycles_q <= 3'(HaltIdleBound))
   else $error("halt still active %0d cycles after both masters went idle", halt_idle_cycles_q);
+
+  // drain from the halt start to its cause in IRQ_STATUS
+  logic       drain_q;
+  logic       drain_error_q;
+  logic [2:0] cause_idle_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q             <= 1'b0;
+      drain_error_q       <= 1'b0;
+      cause_idle_cycles_q <= '0;
+    end else begin
+      if (halt_start) begin
+        drain_q       <= 1'b1;
+        drain_error_q <= rd_err_valid_i || wr_err_valid_i;
+      end else if (halt_cause_set) begin
+        drain_q <= 1'b0;
+      end
+      if (drain_q && rd_idle_i && wr_idle_i && !halt_cause_set) begin
+        cause_idle_cycles_q <= cause_idle_cycles_q + 3'(cause_idle_cycles_q != '1);
+      end else begin
+        cause_idle_cycles_q <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cause_idle_cycles_q <= 3'(CauseBound))
+  else $error("halt cause not raised %0d cycles after both masters went idle", cause_idle_cycles_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      halt_cause_set
+  ) |-> drain_q && $past(
+      rd_idle_i && wr_idle_i, 2
+  ))
+  else $error("halt cause raised outside a drain or while a master was busy");
+
+  // the cause bits sit in the register block
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_q && halt_cause_set |-> u_regs.irq_status_q[2:1] == {!drain_error_q, drain_error_q})
+  else $error("halt raised the wrong cause");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_regs.irq_status_q[2:1] & u_regs.irq_enable_q[2:1]) != '0 |=> irq_o)
+  else $error("irq low after an enabled halt cause");
 
 endmodule
 
