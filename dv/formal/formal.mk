@@ -8,7 +8,8 @@ FORMAL_RUNS_hdr := \
   fetch_axi_rd:cover out_axi_wr:cover job_queue:cover out_rect:cover \
   out_beat_fifo:prove out_beat_fifo:cover
 
-FORMAL_RUNS_ltm :=
+FORMAL_RUNS_ltm := \
+  ltm_ctrl:cover ltm_ctrl_queue:prove ltm_ctrl:prove ltm_ctrl_queue:cover
 
 FORMAL_RUNS := $(foreach block,$(BLOCK),$(FORMAL_RUNS_$(block)))
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_RUNS)))
