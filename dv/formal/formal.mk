@@ -9,7 +9,8 @@ FORMAL_RUNS_hdr := \
   out_beat_fifo:prove out_beat_fifo:cover
 
 FORMAL_RUNS_ltm := \
-  ltm_ctrl:cover ltm_ctrl_queue:prove ltm_ctrl:prove ltm_ctrl_queue:cover
+  ltm_rd:prove ltm_ctrl:cover ltm_rd:cover ltm_ctrl_queue:prove ltm_ctrl:prove \
+  ltm_ctrl_queue:cover
 
 FORMAL_RUNS := $(foreach block,$(BLOCK),$(FORMAL_RUNS_$(block)))
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_RUNS)))
