@@ -43,7 +43,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/ltm/unit/*/unit.mk)
 
 .PHONY: all lint lint-hdr lint-ltm lint-sim lint-syn elab elab-hdr elab-ltm test build-top \
-  build-ltm-top test-top mutants mutants-draw model-test
+  build-ltm-top test-top mutants mutants-check mutants-draw model-test
 
 all: lint test elab
 
@@ -109,6 +109,10 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --work $(BUILD)/mutants --suite $(SUITE_RESULTS)
+
+# the proof from reset must refute killed mutants, outside CI
+mutants-check:
+	$(PYTHON) scripts/mutants.py prove --check --jobs $(JOBS) --work $(BUILD)/mutants
 
 # proofs of the bus, queue and tile-order properties
 include dv/formal/formal.mk

@@ -16,6 +16,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -239,7 +240,8 @@ def shell(command, timeout):
     return process.returncode, output
 
 
-def run_one(row, work):
+def apply_mutant(row, work):
+    """A copy of the tree with the row's fault, or None when its line is gone."""
     tree = os.path.join(work, f"m{row['id']}")
     copy_tree(tree)
     path = os.path.join(tree, row["file"])
@@ -247,11 +249,18 @@ def run_one(row, work):
     # the drawn line is found by its text, nearest to where it was drawn
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
-        return row, "line gone", ""
+        return None
     number = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
+    return tree
+
+
+def run_one(row, work):
+    tree = apply_mutant(row, work)
+    if tree is None:
+        return row, "line gone", ""
     build, test = test_commands(row["test"], tree)
     code, log = shell(build, 1800)
     if code is None:
@@ -263,11 +272,22 @@ def run_one(row, work):
         return row, "time-out", log[-2000:]
     if code != 0:
         return row, "killed", ""
-    if row["waiver"].startswith("eqy "):
+    if strategy(row) == "eqy":
         if prove_equivalent(row, tree):
             return row, "proved equivalent", ""
         return row, "survived", "eqy did not prove the mutant equivalent"
+    if strategy(row) == "sby":
+        outcome, detail = prove_from_reset(row["waiver"].split()[1], row["unit"], tree)
+        if outcome == "proved":
+            return row, "proved equivalent", ""
+        return row, "survived", f"sby did not prove the mutant equivalent from reset: {detail}"
     return row, "survived", log[-2000:]
+
+
+def strategy(row):
+    """The proof named by a waiver field (eqy or sby), or an empty string."""
+    words = row["waiver"].split()
+    return words[0] if words and words[0] in ("eqy", "sby") else ""
 
 
 STUBS = """
@@ -324,6 +344,112 @@ def prove_equivalent(row, tree):
     return code == 0 and "PASS" in output
 
 
+# In the first cycle every flop without an initial value shows an input named
+# after the flop instead of its state. The miter ties the inputs of same-named
+# flops together, so both copies start from one arbitrary state.
+SHARED_START = r"""
+module \$dff (CLK, D, Q);
+  parameter WIDTH = 1;
+  parameter CLK_POLARITY = 1'b1;
+  input CLK;
+  input [WIDTH-1:0] D;
+  output [WIDTH-1:0] Q;
+  wire first;
+  wire [WIDTH-1:0] state;
+  wire [WIDTH-1:0] \_TECHMAP_REPLACE_.init ;
+  \$initstate first_cycle (.Y(first));
+  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(CLK_POLARITY)) _TECHMAP_REPLACE_ (.CLK(CLK), .D(D), .Q(state));
+  assign Q = first ? \_TECHMAP_REPLACE_.init : state;
+endmodule
+"""
+
+RESET_FIRST = """
+module tcn_seqeq_reset (input logic clk_i, input logic rst_ni);
+  logic first = 1'b1;
+  always_ff @(posedge clk_i) first <= 1'b0;
+  always_comb if (first) assume (!rst_ni);
+endmodule
+bind {module} tcn_seqeq_reset u_seqeq_reset (.*);
+"""
+
+
+# The design's own assertions are dropped, since only the outputs are compared.
+# Every undefined value becomes a free input of its own copy before any pass
+# could pick a value for it. The clock gate's latch input while the clock is
+# high is the exception: it is never sampled, so the enable that replaces the
+# gate takes the open latch's value there. The script stops when a gate is left
+# or a flop cannot be named after the wire it drives.
+def copy_script(module, unit, root, work, name):
+    """Yosys commands that read one copy of module as a flat netlist of plain flops."""
+    sources = rtl_files(root, unit) + sorted(glob.glob(os.path.join(root, "rtl/lib/sim/*.sv")))
+    return f"""
+read_slang --top {module} {' '.join(sources)} {work}/reset.sv
+prep -top {module}
+flatten
+chformal -assert -remove
+simplemap t:$logic_and
+formalff -declockgate
+opt_expr -mux_undef a:src=*tcn_clock_gate.sv*
+memory_map -keepdc
+opt_clean
+select -assert-none t:$dlatch t:$_DLATCH_*
+dffunmap
+rename -wire t:$dff t:$adff t:$aldff t:$dffsr
+async2sync
+select -assert-none t:$dff n:$* %i
+setundef -anyseq
+select -assert-none w:*.init
+techmap -max_iter 1 -map {work}/start.v t:$dff a:init %ci1:+[Q] %d
+opt_clean
+rename {module} {name}
+design -stash {name}
+"""
+
+
+# A bounded search runs first, because pdr is slow to find even a short
+# difference in a large design. The unbounded proof gets what remains of the
+# time limit. Before pdr, signal correspondence merges the flops that are equal
+# in both copies in every reachable state, which pdr alone does not manage for
+# thousands of them.
+def prove_from_reset(module, unit, tree, limit=600):
+    """Prove with sby that module in tree matches the product's from reset.
+
+    Returns the outcome (proved, counterexample, time-out or error) and a detail.
+    """
+    work = os.path.join(tree, "sby")
+    os.makedirs(work, exist_ok=True)
+    open(os.path.join(work, "start.v"), "w").write(SHARED_START)
+    open(os.path.join(work, "reset.sv"), "w").write(RESET_FIRST.format(module=module))
+    script = ("[script]" + copy_script(module, unit, ROOT, work, "gold")
+              + copy_script(module, unit, tree, work, "gate")
+              + "design -copy-from gold -as gold gold\n"
+                "design -copy-from gate -as gate gate\n"
+                "expose -shared -input w:*.init\n"
+                "miter -equiv -flatten -make_assert gold gate miter\n"
+                "hierarchy -top miter\n")
+    start = time.time()
+    for stage, mode, engine in (("bmc", "bmc\ndepth 10", "abc bmc3"),
+                                ("prove", "prove", "abc &get -n; &scorr; &put; pdr")):
+        budget = limit // 5 if stage == "bmc" else int(limit - (time.time() - start))
+        with open(os.path.join(work, f"{stage}.sby"), "w") as handle:
+            handle.write(f"[options]\nmode {mode}\ntimeout {budget}\n\n[engines]\n{engine}\n\n{script}")
+        code, output = shell(f"cd {work} && TMPDIR=/tmp sby -f {stage}.sby", budget + 60)
+        aiger = os.path.join(work, stage, "model", "design_aiger.aig")
+        flops = open(aiger, "rb").readline().split()[3].decode() if os.path.exists(aiger) else "no"
+        size = f"{time.time() - start:.0f} s, {flops} flops in both copies"
+        failed = re.search(r"failed assertion \S+ at *(?:step (\d+))?", output or "")
+        if code == 2 and failed:
+            return "counterexample", (f"outputs differ in cycle {failed.group(1) or 0}, trace "
+                                      f"{os.path.join(work, stage, 'engine_0', 'trace.vcd')}, {size}")
+        if stage == "prove" and code == 0 and "DONE (PASS" in output:
+            return "proved", size
+        if code is None or "DONE (TIMEOUT" in output:
+            continue
+        if not (stage == "bmc" and code == 0):
+            return "error", (output.strip().splitlines() or ["no output"])[-1]
+    return "time-out", size
+
+
 def suite_passes(path):
     """Tests that passed in a suite run newer than every source, or none."""
     if not path or not os.path.exists(path):
@@ -361,11 +487,47 @@ def baselines(tests, work, jobs, passed):
     return ready
 
 
+def selected(rows, ids):
+    if not ids:
+        return rows
+    first, _, last = ids.partition("-")
+    return [r for r in rows if int(first) <= int(r["id"]) <= int(last or first)]
+
+
+# Killed mutants that change a flush value (17), a reset value (52) and the
+# halt state (3), each with the module compared. The proof must refute every
+# one of them with a counterexample.
+SELF_CHECK = [("17", "tcn_out_rect"), ("3", "tcn_job_ctrl"), ("52", "tcn_ltm_divide")]
+
+
+def prove(args):
+    """Prove the rows with an sby waiver without their tests, or run the self-check."""
+    rows = {r["id"]: r for r in read_table()}
+    if args.check:
+        targets, expected = SELF_CHECK, "counterexample"
+    else:
+        targets = [(r["id"], r["waiver"].split()[1]) for r in selected(rows.values(), args.ids)
+                   if strategy(r) == "sby"]
+        expected = "proved"
+
+    def one(target):
+        row, module = rows[target[0]], target[1]
+        tree = apply_mutant(row, args.work)
+        if tree is None:
+            return row, module, "line gone", ""
+        return (row, module) + prove_from_reset(module, row["unit"], tree)
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, module, outcome, detail in pool.map(one, targets):
+            print(f"mutant {row['id']:>2} {module} {outcome}: {detail}", flush=True)
+            failures += outcome != expected
+    print(f"{len(targets) - failures} of {len(targets)} {expected}")
+    return 1 if failures or not targets else 0
+
+
 def run(args):
-    rows = read_table()
-    if args.ids:
-        first, _, last = args.ids.partition("-")
-        rows = [r for r in rows if int(first) <= int(r["id"]) <= int(last or first)]
+    rows = selected(read_table(), args.ids)
     if not rows:
         print("no mutants drawn")
         return 1
@@ -376,8 +538,7 @@ def run(args):
     failures = len(rows) - len(active)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, log in pool.map(lambda row: run_one(row, args.work), active):
-            waived = (outcome == "survived" and row["waiver"]
-                      and not row["waiver"].startswith("eqy "))
+            waived = outcome == "survived" and row["waiver"] and not strategy(row)
             state = "waived" if waived else outcome
             print(f"mutant {row['id']:>2} {row['unit']:11} {row['file']}:{row['line']} {state}",
                   flush=True)
@@ -405,12 +566,20 @@ def main():
     run_parser.add_argument("--ids", help="one id or a range of ids, such as 31-60")
     run_parser.add_argument("--suite", metavar="FILE",
                             help="results of a suite run, whose passing tests need no baseline run")
+    prove_parser = sub.add_parser("prove", help="prove the rows with an sby waiver from reset, "
+                                  "without running their tests")
+    prove_parser.add_argument("--jobs", type=int, default=2)
+    prove_parser.add_argument("--work", default=WORK, help="folder of the mutant trees")
+    prove_parser.add_argument("--ids", help="one id or a range of ids, such as 31-60")
+    prove_parser.add_argument("--check", action="store_true",
+                              help="instead run the self-check, whose killed mutants must each "
+                              "be refuted with a counterexample")
     args = parser.parse_args()
     args.work = os.path.abspath(args.work)
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return prove(args) if args.command == "prove" else run(args)
 
 
 if __name__ == "__main__":
