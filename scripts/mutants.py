@@ -5,6 +5,7 @@ The mutants are deliberate test bugs. Each is applied to a copy of the tree and
 never to the product.
 """
 import argparse
+import collections
 import concurrent.futures
 import csv
 import fnmatch
@@ -80,8 +81,9 @@ UNIT_SOURCES = {
     "ltm_apply": ["rtl/ltm/tcn_ltm_apply*.sv"],
 }
 
-# most rows each block may hold
+# most rows each block may draw, and may waive
 BLOCK_LIMIT = 30
+WAIVER_LIMIT = 2
 
 
 def block(unit):
@@ -190,7 +192,9 @@ def draw(args):
                          "test": UNIT_TESTS[unit], "waiver": ""})
             next_id += 1
             added += 1
-    for name in ("hdr", "ltm"):
+    # a row taken back into the table may leave a block above the limit, so only a
+    # block that this draw adds to is held to it
+    for name in {block(r["unit"]) for r in rows[len(read_table()):]}:
         if sum(1 for r in rows if block(r["unit"]) == name) > BLOCK_LIMIT:
             sys.exit(f"the table would exceed {BLOCK_LIMIT} mutants in the {name} block")
     write_table(rows)
@@ -527,7 +531,8 @@ def prove(args):
 
 
 def run(args):
-    rows = selected(read_table(), args.ids)
+    table = read_table()
+    rows = selected(table, args.ids)
     if not rows:
         print("no mutants drawn")
         return 1
@@ -535,19 +540,40 @@ def run(args):
     for test in sorted(test for test, passed in ready.items() if not passed):
         print(f"not run: {test} does not pass on the product, so its mutants count as failed")
     active = [r for r in rows if ready[r["test"]]]
-    failures = len(rows) - len(active)
+    tally = {}
+    for row in rows:
+        tally.setdefault(block(row["unit"]), collections.Counter())["rows"] += 1
+        if not ready[row["test"]]:
+            tally[block(row["unit"])]["not killed or not run"] += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, log in pool.map(lambda row: run_one(row, args.work), active):
             waived = outcome == "survived" and row["waiver"] and not strategy(row)
             state = "waived" if waived else outcome
             print(f"mutant {row['id']:>2} {row['unit']:11} {row['file']}:{row['line']} {state}",
                   flush=True)
-            if outcome not in ("killed", "proved equivalent") and not waived:
-                failures += 1
+            if outcome == "proved equivalent":
+                state = f"proved by {strategy(row)}"
+            elif outcome != "killed" and not waived:
+                state = "not killed or not run"
                 if log.strip():
                     print("    " + log.strip().splitlines()[-1], flush=True)
-    print(f"{len(rows) - failures} killed, proved or waived, {failures} not killed or not run")
-    return 1 if failures else 0
+            tally[block(row["unit"])][state] += 1
+
+    # the waiver limit holds for each block's whole table
+    for name in sorted({block(r["unit"]) for r in table}):
+        waivers = [r["id"] for r in table
+                   if block(r["unit"]) == name and r["waiver"] and not strategy(r)]
+        if len(waivers) > WAIVER_LIMIT:
+            print(f"block {name}: rows {', '.join(waivers)} are waived, more than {WAIVER_LIMIT}")
+
+    kinds = ["killed", "proved by eqy", "proved by sby", "waived", "not killed or not run"]
+    total = collections.Counter()
+    for name in sorted(tally):
+        total.update(tally[name])
+        print(f"block {name}: {tally[name]['rows']} rows, "
+              + ", ".join(f"{tally[name][kind]} {kind}" for kind in kinds))
+    print(f"all: {total['rows']} rows, " + ", ".join(f"{total[kind]} {kind}" for kind in kinds))
+    return 1 if total["not killed or not run"] else 0
 
 
 def main():
