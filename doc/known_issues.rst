@@ -257,6 +257,17 @@ Weaknesses
        release, so no test reaches the state. Its cover point
        ``pyramid_slots_full`` is waived for that reason in ``make
        coverage``. The state has not been proved unreachable.
+   * - Stray response at the flush
+     - Both bus masters clear their protocol-error flag in the flush that
+       ends a halt, and the write master also drops its registered copy of
+       a B there. A stray R beat that arrives in the flush cycle, and a
+       stray B that arrives in the flush cycle or the one before it, are
+       accepted and discarded but not counted in ``PROTO_ERRORS`` and raise
+       no ``PROTOCOL_ERROR``, against the interface specification ("Errors,
+       halt and abort"). This was found by reading ``tcn_fetch_axi_rd`` and
+       ``tcn_out_axi_wr``, after the tone-mapping read master's proof showed
+       the same fault there. The read master's proof leaves the flush cycle
+       out of its stray rule, and no test drives the case.
 
 Tone-mapping engine
 -------------------
@@ -268,11 +279,24 @@ Tone-mapping engine
    * - Item
      - State
    * - Proofs
-     - No SymbiYosys proof of the tone-mapping engine exists yet: the bus
-       rules of both masters, the queue, the shadow set, the abort bound and
-       the exactly-once order of plane rows are checked only by the
-       concurrent assertions of the checkers and the testbench in
-       simulation.
+     - ``make formal`` proves the controller's queue, shadow set, curve
+       bank lock and its share of the abort bound, and the read master's
+       burst, ID, stray, order and halt rules. The write master's rules
+       (beats matching ``awlen``, one B per burst, the owed beats of a
+       halt) and the exactly-once order of plane and output rows have no
+       proof yet and are checked only by the concurrent assertions of the
+       checkers and the testbench in simulation.
+   * - Stray response at the flush
+     - As in the merge engine, both bus masters clear their protocol-error
+       flag in the flush that ends a halt, and the write master also drops
+       its registered copy of a B there. A stray R beat that arrives in the
+       flush cycle, and a stray B that arrives in the flush cycle or the
+       one before it, are discarded but not counted in ``PROTO_ERRORS``,
+       against the Tacna-LTM interface specification ("Errors, halt and
+       abort"). The read master's proof shows it for R: with the flush
+       cycle included its stray rule fails in three cycles. The write
+       master's case was found by reading ``tcn_ltm_wr``. No test drives
+       either.
    * - Coverage
      - ``make coverage`` measures the merge engine only. The tone-mapping
        engine's line, branch and cover-point figures have not been taken.

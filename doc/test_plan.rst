@@ -971,3 +971,16 @@ A pass runs from its first AR or AW to the B response that completes its
 writes, and a job from the later of its push and the previous job's last B
 response to its own last B response. Every case runs with the port rules of
 the specification checked each cycle and with the units' checkers bound.
+
+Proofs
+~~~~~~
+
+SymbiYosys proves the queue count, the refusal of a push to a full queue,
+the push order and the shadow rule on the queue alone with descriptors of
+full width (``ltm_ctrl_queue``), and completion, one job at a time, the
+curve bank lock and the controller's share of the abort bound behind the
+APB port (``ltm_ctrl``). It proves the read master's burst shape, ID use,
+stray handling, stream order and halt (``ltm_rd``). All three are
+unbounded, and their cover runs reach every cover statement. The write
+master and the order of plane and output rows have no proof yet. The
+Formal proofs document gives each property with its checker assertion.

@@ -141,8 +141,8 @@ make gls     # four-state simulation of the synthesized netlist, outside CI
 `make lint`, `make elab` and `make test` cover both blocks. `BLOCK=hdr` or
 `BLOCK=ltm` gives lint and elaboration one block, and
 `scripts/run_tests.py --block hdr` or `--block ltm` runs one block's tests.
-`make formal`, `make coverage`, `make synth`, `make power`, `make pnr` and
-`make gls` cover the merge engine only.
+`make formal` proves rules of both blocks, and `make coverage`, `make synth`,
+`make power`, `make pnr` and `make gls` cover the merge engine only.
 
 CI runs `.ci/run` on a clean clone, which calls `make lint`, `make elab`
 and `make formal` beside `make coverage test`, and then `make mutants`. It
@@ -292,9 +292,10 @@ mid-pass run bit-exact in their cases (see the test plan).
 
 ### Not done
 
-The tone-mapping engine has no SymbiYosys proofs and no coverage figure yet,
-and it has not been synthesized, measured for power, laid out or simulated at
-gate level: `make formal`, `make coverage`, `make synth`, `make power`,
-`make pnr` and `make gls` cover the merge engine only. The known issues list
-these and the engine's weaknesses.
+The tone-mapping engine's write master and the order of its plane and output
+rows have no SymbiYosys proof yet. The engine has no coverage figure, and it
+has not been synthesized, measured for power, laid out or simulated at gate
+level: `make coverage`, `make synth`, `make power`, `make pnr` and `make gls`
+cover the merge engine only. The known issues list these and the engine's
+weaknesses.
 
