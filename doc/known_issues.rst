@@ -341,6 +341,9 @@ Tone-mapping engine
        ``dv/common``, and the tone-mapping write master repeats the response
        table of the merge engine's write master (about 36 lines) instead of
        a common library module. Both copies are tested with their block.
+       The read master's proof harness repeats the slave model of the merge
+       engine's read-master harness (eight runs of 6 to 16 lines) instead
+       of sharing one harness module.
    * - Reconstruction rate
      - Each fine row of a level loses 3 cycles priming the tap window and
        each level waits for three coarse rows before it starts, about 3.5%
