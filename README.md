@@ -151,9 +151,12 @@ must finish within 45 minutes on 8 cores and 75 minutes on 2. Given together,
 testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
-module. Its last run on a clean clone of this code, with both blocks,
-pinned to two cores with `taskset -c 0,1`, took 47 minutes and ended with
-141 passed, 0 failed, all 60 mutants killed, proved or waived.
+module. Its last run on a clean clone of this code, with both blocks on
+eight cores, took 17 minutes and ended with 141 passed, 0 failed, and all 61
+mutants killed, proved or waived. A later change only fixed the pattern that
+prints the mutants' total line. The last run pinned to two cores with
+`taskset -c 0,1` took 47 minutes, on the code before the tone-mapping proofs
+and the mutant proof from reset were added.
 
 ## Measured results
 
@@ -189,7 +192,7 @@ bytes per pixel, and the output and statistics written once.
 | RTL lines covered | >= 90% | 97.7% | `make coverage` |
 | RTL branches covered | >= 90% | 98.1% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
-| Mutants killed, proved equivalent or waived | 30 | 30 (26 killed, 2 proved by eqy, 2 waived) | `make mutants` |
+| Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 31 rows: 26 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 89.8 ps | `make synth` |
 | Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 4 parts run meets it and 3 fail setup by up to 775 ps on paths through a part; 17 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
@@ -285,6 +288,9 @@ reference model. The targets are the block's own.
 | Halo, fused, edge moved by 2 quads | <= 1 stop | 0.249 | `fused_motion_2` |
 | Halo, fused, edge moved by 4 and 8 quads | none | 1.50 and 1.50 toward the dark side, 5.20 and 5.99 toward the bright side | `fused_motion_4`, `fused_motion_8` |
 | Identity curves return the scaled input exactly | exact | exact | `identity_exact` |
+
+`make mutants` runs the engine's 30 mutants: 27 are killed, 1 is proved
+equivalent by eqy and 2 are waived with their reasons.
 
 Errors on R and B in every pass, aborts with reads outstanding and W beats
 owed, a halt in the reconstruction pass, stray responses and resets in
