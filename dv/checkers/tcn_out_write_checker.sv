@@ -220,25 +220,29 @@ module tcn_out_write_checker
   else $error("bready low out of reset");
 
   // each burst on the bus is retired once, by its own response
-  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
-    b_handshake && b_known |=> complete_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_handshake && b_known |=> complete_valid)
   else $error("response for an outstanding id not retired");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
-    complete_valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete_valid |-> $past(
       b_handshake && b_known
   ))
   else $error("burst retired without a response");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+  // stray responses, in the flush as well
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_handshake && !b_known |-> ##2 ow_jc_proto_err_o)
   else $error("stray response not reported");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_handshake && b_known |-> ##2 !ow_jc_proto_err_o)
   else $error("protocol error for an outstanding id");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ow_jc_proto_err_o |-> $past(
+      b_handshake && !b_known, 2
+  ))
+  else $error("protocol error without a stray response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_handshake && b_known && m_axi_bresp_i[1] |-> ##2 ow_jc_err_valid_o &&
       ow_jc_err_o.write && ow_jc_err_o.resp == $past(
       m_axi_bresp_i, 2
@@ -247,7 +251,7 @@ module tcn_out_write_checker
   ))
   else $error("error response not reported as received");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || jc_all_flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_handshake && !(b_known && m_axi_bresp_i[1]) |-> ##2 !ow_jc_err_valid_o)
   else $error("error reported for a good or stray response");
 

@@ -8,6 +8,7 @@ module tcn_tile_fetch_checker
     input logic                           tf_me_vec_ready_o,
     input logic                           jc_all_flush_i,
     input logic                           tf_jc_idle_o,
+    input logic                           tf_jc_proto_err_o,
     input logic                           me_tf_rd_req_valid_i,
     input logic                           tf_me_rd_req_ready_o,
     input tcn_rreq_t                      me_tf_rd_req_i,
@@ -65,6 +66,17 @@ module tcn_tile_fetch_checker
       if (ar_handshake) begin
         outstanding_q[m_axi_arid_o] <= 1'b1;
       end
+    end
+  end
+
+  // beats on no outstanding id
+  logic stray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= 1'b0;
+    end else begin
+      stray_q <= r_beat && !outstanding_q[m_axi_rid_i];
     end
   end
 
@@ -171,6 +183,10 @@ module tcn_tile_fetch_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rready_o)
   else $error("rready low out of reset");
+
+  // stray beats, in the flush as well
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tf_jc_proto_err_o == stray_q)
+  else $error("stray read beat not reported, or a known one reported");
 
   // id pool
   // These are sampled at the falling edge so that the internal state has settled.
@@ -282,6 +298,7 @@ bind tcn_tile_fetch tcn_tile_fetch_checker u_checker (
     .tf_me_vec_ready_o   (tf_me_vec_ready_o),
     .jc_all_flush_i      (jc_all_flush_i),
     .tf_jc_idle_o        (tf_jc_idle_o),
+    .tf_jc_proto_err_o   (tf_jc_proto_err_o),
     .me_tf_rd_req_valid_i(me_tf_rd_req_valid_i),
     .tf_me_rd_req_ready_o(tf_me_rd_req_ready_o),
     .me_tf_rd_req_i      (me_tf_rd_req_i),

@@ -342,19 +342,19 @@ module tcn_fetch_axi_rd_formal
     end
   end
 
-  // a stray beat is reported, a known one is not
+  // a stray beat is reported in the next cycle, in the flush as well, and a known one never
   logic stray_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stray_q <= 1'b0;
     end else begin
-      stray_q <= r_fire && rstray_i && !flush_i;
+      stray_q <= r_fire && rstray_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && !flush_q) begin
+    if (rst_ni) begin
       assert (proto_err == stray_q);
     end
   end
@@ -588,6 +588,7 @@ module tcn_fetch_axi_rd_formal
       cover (ar_fire && arid == AXI_ID_W'(1) && win_count_q == '0);
       cover (proto_err);
       cover (flush_i);
+      cover (flush_i && r_fire && rstray_i);
       cover (open_q == '1);
       cover (all_open_q && win_pop && win_len_q[win_head_q] == BURST_LEN_W'(AXI_MAX_BEATS - 1));
     end

@@ -385,14 +385,14 @@ module tcn_ltm_rd_formal
     end
   end
 
-  // a stray beat is reported in the next cycle, a known one is not
+  // a stray beat is reported in the next cycle, in a flush as well, and a known one never is
   logic stray_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stray_q <= 1'b0;
     end else begin
-      stray_q <= r_fire && rstray_i && !flush_i;
+      stray_q <= r_fire && rstray_i;
     end
   end
 
@@ -650,6 +650,7 @@ module tcn_ltm_rd_formal
   // reachability
   logic raw_out_of_order;
   logic outstanding_halt_q;
+  logic flush_q;
 
   // a raw burst completes before the oldest one of its stream
   assign raw_out_of_order = r_known && rlast && rid_i < AXI_ID_W'(8) && rid_i != g_lemma[0].head_id;
@@ -662,6 +663,14 @@ module tcn_ltm_rd_formal
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       cover (open_q == '1);
@@ -671,6 +680,7 @@ module tcn_ltm_rd_formal
       cover (ar_fire && araddr[11:0] == '0 && arlen != '0);
       cover (raw_out_of_order);
       cover (proto_err);
+      cover (proto_err && flush_q);
       cover (done);
       cover (halt_i && delivered != '0);
       cover (flush_i && outstanding_halt_q);

@@ -255,14 +255,14 @@ module tcn_out_axi_wr_formal
   // environment
   logic halt_q;
   logic flush_q;
-  logic flush_before_q;
+  logic idle_q;
   logic awvalid_q;
 
   always_ff @(posedge clk_i) begin
-    halt_q         <= halt_i;
-    flush_q        <= flush_i;
-    flush_before_q <= flush_q;
-    awvalid_q      <= awvalid;
+    halt_q    <= halt_i;
+    flush_q   <= flush_i;
+    idle_q    <= idle;
+    awvalid_q <= awvalid;
   end
 
   always_comb begin
@@ -270,12 +270,13 @@ module tcn_out_axi_wr_formal
       assume (!halt_i && !flush_i);
     end
 
-    // a halt lasts until the flush, which comes only once the writer is idle
+    // a halt lasts until the flush, which comes while the writer is idle or, as the job
+    // controller flushes, in the cycle after a halt cycle in which it was idle
     if (rst_ni && started_q && halt_q && !flush_q) begin
       assume (halt_i);
     end
     if (flush_i) begin
-      assume (halt_i && idle);
+      assume (halt_i && (idle || (halt_q && idle_q)));
     end
 
     // a response only for a burst whose data is all accepted, or a stray one for a free id
@@ -321,7 +322,8 @@ module tcn_out_axi_wr_formal
     end
   end
 
-  // retirement one cycle after each response for an outstanding id
+  // retirement one cycle after each response for an outstanding id, and a protocol error
+  // two cycles after each stray one, in every cycle including the flush
   logic                b_known_q;
   logic                b_seen_q;
   logic [AXI_ID_W-1:0] b_id_q;
@@ -333,22 +335,20 @@ module tcn_out_axi_wr_formal
       b_seen_q  <= 1'b0;
       b_stray_q <= 1'b0;
     end else begin
-      b_known_q <= b_fire && issued_q[bid_i] && !flush_i;
-      b_seen_q  <= b_fire && !flush_i;
-      b_stray_q <= b_seen_q && !b_known_q && !flush_i;
+      b_known_q <= b_fire && issued_q[bid_i];
+      b_seen_q  <= b_fire;
+      b_stray_q <= b_seen_q && !b_known_q;
       b_id_q    <= bid_i;
     end
   end
 
   always_comb begin
-    if (rst_ni && !flush_q) begin
+    if (rst_ni) begin
       assert (complete_valid == b_known_q);
       if (b_known_q) begin
         assert (complete_tag == id_tag_q[b_id_q]);
         assert (complete_client == id_client_q[b_id_q]);
       end
-    end
-    if (rst_ni && !flush_q && !flush_before_q) begin
       assert (proto_err == b_stray_q);
     end
   end
@@ -621,6 +621,11 @@ module tcn_out_axi_wr_formal
         end
       end
 
+      // idle in the cycle before, apart from the response register
+      if (halt_q && idle_q) begin
+        assert (u_dut.id_reserved_q == '0 && u_dut.w_credit_q == '0 && !u_dut.w_valid_q);
+      end
+
       // response pipeline
       assert (u_dut.b_valid_q == b_seen_q);
       assert (u_dut.b_hit_q == b_known_q);
@@ -676,6 +681,8 @@ module tcn_out_axi_wr_formal
         cover (completions_q == 2'd2);
         cover (proto_err);
         cover (flush_i && completions_q != '0);
+        cover (flush_i && bvalid_i && !issued_q[bid_i]);
+        cover (flush_i && b_seen_q && !b_known_q);
         cover (bvalid_i && !issued_q[bid_i] && u_dut.queue_pop && (u_dut.free_id == bid_i));
       end
     end

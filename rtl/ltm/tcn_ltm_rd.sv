@@ -500,12 +500,18 @@ module tcn_ltm_rd
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
-      proto_err_q <= 1'b0;
     end else if (flush_i) begin
       err_valid_q <= 1'b0;
-      proto_err_q <= 1'b0;
     end else begin
       err_valid_q <= r_first_error;
+    end
+  end
+
+  // the flush does not clear a stray report, so a beat taken in the flush cycle is counted
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proto_err_q <= 1'b0;
+    end else begin
       proto_err_q <= r_beat && !r_known;
     end
   end

@@ -335,7 +335,7 @@ module tcn_ltm_wr
       b_valid_q <= 1'b0;
       b_hit_q   <= 1'b0;
     end else if (flush_i) begin
-      b_valid_q <= 1'b0;
+      b_valid_q <= m_axi_bvalid_i;
       b_hit_q   <= 1'b0;
     end else if (m_axi_bvalid_i || b_valid_q) begin
       b_valid_q <= m_axi_bvalid_i;
@@ -407,12 +407,19 @@ module tcn_ltm_wr
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
-      proto_err_q <= 1'b0;
     end else if (flush_i) begin
       err_valid_q <= 1'b0;
-      proto_err_q <= 1'b0;
     end else begin
       err_valid_q <= b_error;
+    end
+  end
+
+  // nothing is outstanding in a flush, so a response taken in the flush cycle or the one
+  // before is a stray and is still reported
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proto_err_q <= 1'b0;
+    end else begin
       proto_err_q <= b_valid_q && !b_hit_q;
     end
   end

@@ -263,7 +263,7 @@ module tcn_out_axi_wr
       b_valid_q <= 1'b0;
       b_hit_q   <= 1'b0;
     end else if (flush_i) begin
-      b_valid_q <= 1'b0;
+      b_valid_q <= m_axi_bvalid_i;
       b_hit_q   <= 1'b0;
     end else if (m_axi_bvalid_i || b_valid_q) begin
       b_valid_q <= m_axi_bvalid_i;
@@ -340,17 +340,20 @@ module tcn_out_axi_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
-      proto_err_q <= 1'b0;
     end else if (flush_i) begin
       err_valid_q <= 1'b0;
+    end else if (b_error || err_valid_q) begin
+      err_valid_q <= b_error;
+    end
+  end
+
+  // nothing is outstanding in a flush, so a response taken in the flush cycle or the one
+  // before is a stray and is still reported
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       proto_err_q <= 1'b0;
-    end else begin
-      if (b_error || err_valid_q) begin
-        err_valid_q <= b_error;
-      end
-      if (b_valid_q || proto_err_q) begin
-        proto_err_q <= b_valid_q && !b_hit_q;
-      end
+    end else if (b_valid_q || proto_err_q) begin
+      proto_err_q <= b_valid_q && !b_hit_q;
     end
   end
 

@@ -80,25 +80,32 @@ module tcn_ltm_rd_checker
     end
   end
 
-  // beats on the bus for each id since its AR, and strays to be reported
+  // beats on the bus for each id since its AR
   logic [AXI_IDS-1:0][BURST_LEN_W:0] beats_q;
-  logic                              stray_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beats_q <= '0;
-      stray_q <= 1'b0;
     end else if (flush_i) begin
       beats_q <= '0;
-      stray_q <= 1'b0;
     end else begin
-      stray_q <= r_handshake && !outstanding_q[m_axi_rid_i];
       if (r_handshake && outstanding_q[m_axi_rid_i]) begin
         beats_q[m_axi_rid_i] <= beats_q[m_axi_rid_i] + 1'b1;
       end
       if (ar_handshake) begin
         beats_q[m_axi_arid_o] <= '0;
       end
+    end
+  end
+
+  // stray beats, reported in the next cycle, whether or not in a flush
+  logic stray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= 1'b0;
+    end else begin
+      stray_q <= r_handshake && !outstanding_q[m_axi_rid_i];
     end
   end
 

@@ -15,6 +15,7 @@ module tcn_ltm_wr_checker
     input logic halt_i,
     input logic flush_i,
     input logic idle_o,
+    input logic proto_err_o,
     input logic gate_enable,
 
     input logic            [WR_CLIENTS-1:0] beat_valid_i,
@@ -76,6 +77,20 @@ module tcn_ltm_wr_checker
       if (aw_handshake) begin
         outstanding_q[m_axi_awid_o] <= 1'b1;
       end
+    end
+  end
+
+  // stray b responses, reported two cycles after they are taken, whether or not in a flush
+  logic stray_taken_q;
+  logic stray_report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_taken_q  <= 1'b0;
+      stray_report_q <= 1'b0;
+    end else begin
+      stray_taken_q  <= b_handshake && !outstanding_q[m_axi_bid_i];
+      stray_report_q <= stray_taken_q;
     end
   end
 
@@ -201,6 +216,10 @@ module tcn_ltm_wr_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> !m_axi_awvalid_o && !m_axi_wvalid_o && outstanding_q == '0 && order_count_q == '0)
   else $error("idle with writes outstanding");
+
+  // stray responses
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proto_err_o == stray_report_q)
+  else $error("stray B response not reported, or a known one reported");
 
   // client channels hold their payload while waiting
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
