@@ -1141,6 +1141,8 @@ Where requests meet
      - the job is dropped without ``JOB_DONE``, and ``AXI_ERROR`` is raised
    * - ``ABORT`` whose access cycle comes before the third cycle after the running job's last write response
      - the halt wins. The job is dropped without ``JOB_DONE`` and ``ABORTED`` is raised. A job whose last response came three or more cycles before the access cycle completes first.
+   * - A start of frame taken in the access cycle of ``ABORT`` while a job is ingesting
+     - it begins the job's next frame, which the halt drops with the job, so it is not counted in ``FRAMES_DROPPED``. One taken in any later cycle of the halt, the last included, is dropped and counted.
    * - ``PUSH`` and ``ABORT`` in one write of ``CTRL``
      - the push is validated first. When it is accepted, the abort then halts the engine and empties the queue, the pushed job included. When it is refused, the write changes nothing else and no halt starts.
    * - A staging register written while jobs run

@@ -372,7 +372,7 @@ module tcn_ingress_stream
       col_q          <= '0;
       row_q          <= '0;
       idle_q         <= '0;
-      events_q       <= '0;
+      events_q       <= '{frame_dropped: accept && input_beat.sof, default: 1'b0};
     end else begin
       hold_valid_q <= hold_valid_d;
       if (job_last_o || late_end) begin
