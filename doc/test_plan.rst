@@ -387,6 +387,31 @@ every byte written with the model's memory image.
    * - ``stray_responses``
      - Four responses for IDs that are not outstanding: counted, no halt,
        the job still bit-exact.
+   * - ``stray_halt_idle``, ``stray_halt_writes_last``,
+       ``stray_halt_reads_last``
+     - One stray R or B response per abort, each after a reset and with
+       every interrupt enabled, taken in each cycle from the ``CTRL`` write's
+       access cycle to at least 20 cycles after the interrupt that ends the
+       halt. The block is idle in the first case (cycles 0 to 34). In the
+       others a merge is aborted with three reads and one or more writes
+       outstanding under fixed latencies (cycles 0 to 80), so that a B
+       response or an R beat is the last response of the halt, and a stray
+       is also taken in each of the eight cycles after that response. Each
+       stray must add exactly one to ``PROTO_ERRORS`` and raise
+       ``PROTOCOL_ERROR``.
+   * - ``frame_halt_sweep``
+     - One start of frame per abort, each after a reset and with every
+       interrupt enabled, taken in each cycle from the ``CTRL`` write's
+       access cycle to at least 20 cycles after the end of the halt, so that
+       one lands in the cycle where the halt returns the units to their
+       reset state. The block is idle in the first sweep (cycles 0 to 34).
+       In the others a two-frame job is aborted during its ingest with
+       writes outstanding under fixed latencies, once between its frames
+       (cycles 0 to 120) and once inside a frame whose stream has stopped
+       (cycles 1 to 120). A start of frame that no job can take must add
+       exactly one to ``FRAMES_DROPPED`` and raise ``FRAME_DROPPED`` and
+       ``irq_o``. One taken in the access cycle between frames begins the
+       job's next frame, which the halt discards without a count or a cause.
    * - ``reset_mid_traffic``
      - Reset with sixteen reads outstanding, with every port used in the
        first cycle after it, and again with W beats owed, followed by
@@ -963,6 +988,16 @@ Top-level cases
    * - ``halt_recon_no_plane``, ``push_during_halt``, ``stray_responses``
      - A halt in the reconstruction pass followed by a job without an input
        plane, pushes refused during a drain, and stray R and B responses.
+   * - ``stray_abort_idle``, ``stray_abort_read_last``,
+       ``stray_abort_write_last``
+     - One stray R or B per halt, in every cycle from the ``ABORT`` write to
+       past the raised cause: on the idle block, and on a fused job aborted
+       with reads and writes outstanding at fixed latencies, also counted
+       from the cycle after the last outstanding response, which is an R
+       beat in one case and a B response in the other. With every cause
+       enabled each stray adds exactly one to ``PROTO_ERRORS`` and raises
+       ``PROTOCOL_ERROR`` and ``irq_o``. A stray R and a stray B on the idle
+       block long after the last halt are each counted once.
    * - ``reset_mid_pass``, ``reset_access``
      - Resets in mid-pass with traffic outstanding, and every port used in
        the first cycle after a reset.

@@ -97,6 +97,11 @@ module tcn_tb_axi_memory
   stray_rule_t stray_rules[$];
   range_t unchecked[$];
 
+  // a stray on time goes out on the next free ID when its own is busy, and holds off the
+  // address channel of its side while it is presented, so no burst of that ID starts in the
+  // cycle the stray is taken
+  bit strays_on_time;
+
   // storage
   logic [AXI_DATA_W-1:0] line_data[line_t];
   logic [AXI_STRB_W-1:0] line_written[line_t];
@@ -111,6 +116,8 @@ module tcn_tb_axi_memory
   logic [AXI_IDS-1:0] write_busy;
   int stray_presented_r;
   int stray_presented_b;
+  bit stray_on_r;
+  bit stray_on_b;
 
   // counts
   longint unsigned read_bursts_seen;
@@ -162,6 +169,11 @@ module tcn_tb_axi_memory
 
   function automatic void add_stray(bit on_b, logic [AXI_ID_W-1:0] id);
     stray_rules.push_back('{on_b: on_b, id: id, cycle: 0, sent: 1'b0});
+  endfunction
+
+  // presented at the edge that ends cycle CYCLE, so taken one cycle later when ready is high
+  function automatic void add_stray_at(bit on_b, logic [AXI_ID_W-1:0] id, longint unsigned cycle);
+    stray_rules.push_back('{on_b: on_b, id: id, cycle: cycle, sent: 1'b0});
   endfunction
 
   function automatic void rearm_error_capture();
@@ -288,12 +300,25 @@ module tcn_tb_axi_memory
     return 1'b0;
   endfunction
 
+  function automatic bit stray_id_busy(bit on_b, logic [AXI_ID_W-1:0] id);
+    return on_b ? write_busy[id] : read_id_busy(id);
+  endfunction
+
+  // first free ID from the given one upwards, or the given one when all are busy
+  function automatic logic [AXI_ID_W-1:0] free_stray_id(bit on_b, logic [AXI_ID_W-1:0] id);
+    for (int step = 0; step < AXI_IDS; step++) begin
+      if (!stray_id_busy(on_b, id + AXI_ID_W'(step))) return id + AXI_ID_W'(step);
+    end
+    return id;
+  endfunction
+
   // next stray rule of a channel that may go out now
   function automatic int stray_ready(bit on_b);
     foreach (stray_rules[i]) begin
       if (stray_rules[i].sent || stray_rules[i].on_b != on_b) continue;
       if (stray_rules[i].cycle > cycle_i) continue;
-      if (on_b ? write_busy[stray_rules[i].id] : read_id_busy(stray_rules[i].id)) continue;
+      if (strays_on_time) stray_rules[i].id = free_stray_id(on_b, stray_rules[i].id);
+      if (stray_id_busy(on_b, stray_rules[i].id)) continue;
       return i;
     end
     return -1;
@@ -341,7 +366,9 @@ module tcn_tb_axi_memory
     problems = 0;
     fd = $fopen(path, "r");
     if (fd == 0) return;
-    while (next_image_line(fd, path, "memory", address, data, bad_hex, problems)) begin
+    while (next_image_line(
+        fd, path, "memory", address, data, bad_hex, problems
+    )) begin
       foreach (data[i]) poke(address + longint'(i), data[i]);
       if (bad_hex) begin
         $display("tb: bad hex in %s at %h", path, address);
@@ -372,7 +399,9 @@ module tcn_tb_axi_memory
     end
 
     // listed bytes
-    while (next_image_line(fd, path, "expect", address, data, bad_hex, problems)) begin
+    while (next_image_line(
+        fd, path, "expect", address, data, bad_hex, problems
+    )) begin
       foreach (data[i]) begin
         expected = data[i];
         byte_address = address + longint'(i);
@@ -477,8 +506,10 @@ module tcn_tb_axi_memory
       m_axi_rvalid_o <= 1'b1;
       r_stray_o <= 1'b1;
       stray_presented_r = stray;
+      stray_on_r = 1'b1;
       return;
     end
+    stray_on_r = 1'b0;
 
     if (reorder) begin
       foreach (reads[i]) begin
@@ -520,8 +551,10 @@ module tcn_tb_axi_memory
       m_axi_bvalid_o <= 1'b1;
       b_stray_o <= 1'b1;
       stray_presented_b = stray;
+      stray_on_b = 1'b1;
       return;
     end
+    stray_on_b = 1'b0;
     // b responses go out in order, except that a held error lets later ones pass
     choice = -1;
     foreach (responses[i]) begin
@@ -577,6 +610,8 @@ module tcn_tb_axi_memory
       beats.delete();
       responses.delete();
       write_busy = '0;
+      stray_on_r = 1'b0;
+      stray_on_b = 1'b0;
       strays_since_reset = 0;
       error_responses = 0;
       first_error.valid = 1'b0;
@@ -702,8 +737,8 @@ module tcn_tb_axi_memory
 
       // write data is accepted ahead of its address on purpose, so that a W beat sent before its
       // AW reaches the checker instead of being held off by the memory.
-      m_axi_arready_o <= chance(ar_ready_pct);
-      m_axi_awready_o <= chance(aw_ready_pct);
+      m_axi_arready_o <= chance(ar_ready_pct) && !(strays_on_time && stray_on_r);
+      m_axi_awready_o <= chance(aw_ready_pct) && !(strays_on_time && stray_on_b);
       m_axi_wready_o  <= chance(w_ready_pct);
     end
   end

@@ -18,6 +18,15 @@ DRAIN_BOUND = 65
 WITHIN_1_PERCENT = "99.9"
 MAX_ERROR_LSB = 4
 
+# prefix in results.txt, grouping field and miscount rule of the halts of STRAY_HALT and FRAME_HALT
+PROBE_CHECKS = {
+    "stray_halts": ("stray_halt", "channel",
+                    lambda h: h["proto_errors"] != h["expected"] or not h["protocol_error"]),
+    "frame_halts": ("frame_halt", "name",
+                    lambda h: h["dropped"] != h["expected"]
+                    or h["frame_dropped"] != int(h["expected"] > 0)),
+}
+
 
 def read_results(path):
     results = {}
@@ -217,6 +226,47 @@ class Checker:
                 self.report(f"reset{n}.merging", value, int(spec["merging"]),
                             value == int(spec["merging"]))
 
+    # Halts of STRAY_HALT or FRAME_HALT, grouped, against the windows of offsets from the abort's
+    # access cycle and from the halt's last outstanding response that each group must cover, and
+    # the least distances of the latest stray or start of frame from the first rise of irq_o and
+    # from the end of its halt
+    def check_probe_halts(self, check, specs):
+        prefix, key, miscounted = PROBE_CHECKS[check]
+        halts = []
+        n = 0
+        while f"{prefix}_{n}_{key}" in self.results:
+            halts.append({field[len(f"{prefix}_{n}_"):]: value
+                          for field, value in self.results.items()
+                          if field.startswith(f"{prefix}_{n}_")})
+            n += 1
+        for group, spec in specs.items():
+            name = f"{check}.{group}"
+            own = [h for h in halts if h[key] == group]
+            self.report(f"{name}.halts", len(own), ">= 1", len(own) >= 1)
+            for window in ("after_abort", "after_last"):
+                if window not in spec:
+                    continue
+                first, last = spec[window]
+                seen = {h[window] for h in own if window in h}
+                missing = [k for k in range(first, last + 1) if k not in seen]
+                shown = ",".join(str(k) for k in missing[:4]) + ("..." if len(missing) > 4 else "")
+                self.report(f"{name}.{window}_missing", shown or "none", f"none of {first}..{last}",
+                            not missing)
+            for least, figure in (("past_irq", "after_irq"), ("past_end", "after_end")):
+                if least in spec:
+                    furthest = max((h[figure] for h in own), default=None)
+                    self.report(f"{name}.{least}", furthest, f">= {spec[least]}",
+                                furthest is not None and furthest >= spec[least])
+            if "min_writes" in spec:
+                fewest = min((h["writes"] for h in own), default=None)
+                self.report(f"{name}.writes", fewest, f">= {spec['min_writes']}",
+                            fewest is not None and fewest >= spec["min_writes"])
+            if "last" in spec:
+                other = sum(1 for h in own if h.get("last") != spec["last"])
+                self.report(f"{name}.other_last_response", other, "0", other == 0)
+            wrong = sum(1 for h in own if miscounted(h))
+            self.report(f"{name}.miscounted", wrong, "0", wrong == 0)
+
     def check_on_start(self, spec):
         waits = [value for key, value in self.results.items()
                  if key.startswith("on_start_") and key.endswith("_wait")]
@@ -302,6 +352,9 @@ class Checker:
             elif name == "on_start":
                 if not self.model_only:
                     self.check_on_start(spec)
+            elif name in PROBE_CHECKS:
+                if not self.model_only:
+                    self.check_probe_halts(name, spec)
             else:
                 self.report(f"unknown_check.{name}", "-", "-", False)
         failed = sum(1 for figure in self.figures if not figure["pass"])

@@ -26,6 +26,10 @@ OUT_BASE = 0x4000_0000
 STATS_BASE = 0x7000_0000
 JOB_SPACING = 0x0400_0000
 HALT_SETTLE = 100
+SWEEP_RESET = 8
+SWEEP_TIMEOUT = 5000
+IRQ_CAUSES = ("JOB_DONE", "INGEST_DONE", "FRAME_ERROR", "SEQUENCE_ERROR", "AXI_ERROR", "ABORTED",
+              "PUSH_REFUSED", "PROTOCOL_ERROR", "FRAME_DROPPED")
 RESET_PROBE_BEAT = 0x0ABC_0123
 
 # ERR_INFO client codes of each buffer, read and write; 7 where the buffer is never used that way
@@ -309,6 +313,7 @@ class CaseBuilder:
         self.halt_causes = 0
         self.resets = 0
         self.probe_strays = False
+        self.swept_strays = False
         self.starts_streamed = 0
         self.held_stream = None
         self.done_cleared_at = 0
@@ -645,6 +650,105 @@ class CaseBuilder:
         self.read(r.IRQ_STATUS, causes, 0x1FF)
         self.enable_halt_irq()
 
+    # One halt per offset of the step, each after a reset with every cause enabled. PROBE writes
+    # what comes before the abort and the abort's own command, and tells the model of both.
+    def sweep(self, step, label, probe):
+        r = self.regs
+        first, last = step["offsets"]
+        every_cause = 0
+        for cause in IRQ_CAUSES:
+            every_cause |= r["IRQ_" + cause]
+        for offset in range(first, last + 1):
+            self.apb.append(f"# {label}+{offset}")
+            self.reset({"reset": SWEEP_RESET})
+            self.write(r.IRQ_ENABLE, every_cause)
+            probe(offset)
+            self.model.clear_halt()
+            self.irq_base = self.event_counts()
+            self.read(r.STATUS, 0, r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY
+                      | r.STATUS_MERGE_BUSY | r.STATUS_HALTED | r.STATUS_DRAINING)
+            self.enable_halt_irq()
+
+    # The step's job pushed and the frames streamed, then the step's waits, which place the abort
+    # against the job's traffic.
+    def sweep_job(self, step, frames, ingest_done, waits):
+        r = self.regs
+        job = self.jobs[step["job"]]
+        self.push({"push": job.index, "code": model.PUSH_OK})
+        self.stream({"stream": [dict(frame, job=job.index) for frame in frames]})
+        if ingest_done:
+            self.poll(r.IRQ_STATUS, r.IRQ_INGEST_DONE, r.IRQ_INGEST_DONE)
+            self.write(r.IRQ_STATUS, r.IRQ_INGEST_DONE)
+        for kind, count in step.get("waits", waits):
+            command = {"reads": "WAIT_READS", "writes": "WAIT_WRITES"}[kind]
+            self.apb.append(f"{command} {count} {self.max_cycles}")
+        return job
+
+    # One stray per halt, taken at the offset from the abort or from the halt's last outstanding
+    # response. With a job, every frame of the job is ingested before the abort.
+    def stray_sweep(self, step):
+        r = self.regs
+        channel = step["stray_sweep"]
+        anchor = step.get("from", "abort")
+        if channel not in ("R", "B") or anchor not in ("abort", "drain"):
+            raise ValueError(f"bad stray sweep {step}")
+        self.swept_strays = True
+
+        def probe(offset):
+            self.read(r.PROTO_ERRORS, 0)
+            if "job" in step:
+                job = self.jobs[step["job"]]
+                self.sweep_job(step, [{"capture": c} for c in range(len(job.captures))], True,
+                               [["reads", 1]])
+                if step.get("delay"):
+                    self.apb.append(f"DELAY {step['delay']}")
+            self.model.abort()
+            self.apb.append(f"STRAY_HALT {channel} {step.get('id', 0)} {anchor} {offset} "
+                            f"{step.get('min_reads', 0)} {step.get('min_writes', 0)} "
+                            f"{SWEEP_TIMEOUT}")
+
+        self.sweep(step, f"stray {channel} at {anchor}", probe)
+
+    # One start of frame per halt, taken at the offset from the abort's access cycle. With a job,
+    # its frames before the halt are streamed, so that the halt hits its ingest. A beat taken in
+    # the access cycle comes before the halt, and the model plays the frame on that side of it.
+    def frame_sweep(self, step):
+        r = self.regs
+        name = step["frame_sweep"]
+
+        def probe(offset):
+            width = 64
+            exposure = 0
+            if "job" in step:
+                frames = step.get("frames", [{"capture": 0}])
+                job = self.sweep_job(step, frames, False, [])
+                self.read(r.STATUS, self.model.queue_count() | r.STATUS_INGEST_BUSY,
+                          r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY | r.STATUS_HALTED)
+                width = job.desc.width
+                exposure = job.captures[len(frames) % len(job.captures)].exp_index
+            self.read(r.FRAMES_DROPPED, self.model.ingest.frames_dropped)
+
+            writer = StreamWriter(self.rng, False)
+            writer.beats(self.rng.integers(0, 4096, width), exposure, True)
+            index = len(self.streams)
+            self.streams.append(writer)
+            self.starts_streamed += 1
+            ingest = self.model.ingest
+            if offset == 0 and ingest.job is not None and ingest.job.receiving:
+                raise ValueError("a start of frame inside a frame in the abort's access cycle "
+                                 "is not modelled")
+            before = ingest.frames_dropped
+            if offset == 0:
+                self.model.stream(writer.items)
+            self.model.abort()
+            if offset != 0:
+                self.model.stream(writer.items)
+            expected = self.model.ingest.frames_dropped - before
+            self.apb.append(f"FRAME_HALT {name} {offset} {index} {expected} "
+                            f"{step.get('min_writes', 0)} {SWEEP_TIMEOUT}")
+
+        self.sweep(step, f"{name} start of frame at abort", probe)
+
     def default_timeline(self):
         steps = [{"push": n} for n in range(len(self.jobs))]
         items = [{"job": job.index, "capture": c} for job in self.jobs
@@ -659,7 +763,11 @@ class CaseBuilder:
         self.read(r.VERSION, r.VERSION_VALUE)
         self.enable_halt_irq()
         for step in self.case.get("timeline") or self.default_timeline():
-            if "push" in step:
+            if "stray_sweep" in step:
+                self.stray_sweep(step)
+            elif "frame_sweep" in step:
+                self.frame_sweep(step)
+            elif "push" in step:
                 self.push(step)
             elif "stream" in step:
                 self.stream(step)
@@ -775,7 +883,7 @@ class CaseBuilder:
             self.apb.append("CHECK_AXI_ERRORS")
         else:
             self.read(r.AXI_ERRORS, 0)
-        if not strays:
+        if not strays and not self.swept_strays:
             self.read(r.PROTO_ERRORS, 0)
         if completed:
             self.read(r.LAST_INGESTED, results[-1].desc.job_id, 0xFFFF)

@@ -21,6 +21,16 @@ module tb_top;
   // counts against it
   localparam longint unsigned HaltReach = 8;
 
+  // a halt cause found by polling IRQ_STATUS, once irq_o is already high, is read up to four
+  // cycles after irq_o would have risen for it
+  localparam longint unsigned StatusPoll = 4;
+
+  // cycles between a taken stray or start of frame and the reads that must count it
+  localparam int unsigned ProbeSettle = 300;
+
+  // every interrupt cause of IRQ_STATUS
+  localparam logic [APB_DATA_W-1:0] IrqCauses = 32'h0000_01ff;
+
   // the testbench drives the reset from its command process and the clock has a start value.
   // verilator lint_off SYNCASYNCNET
   // verilator lint_off PROCASSINIT
@@ -148,6 +158,54 @@ module tb_top;
   longint unsigned release_cycles[$];
   longint unsigned first_beat_cycles[$];
 
+  // one stray or start of frame placed against one halt. Cycles are those of the edge that ends
+  // the cycle named, 0 while not yet seen. The count and the cause are PROTO_ERRORS and
+  // PROTOCOL_ERROR for a stray, FRAMES_DROPPED and FRAME_DROPPED for a start of frame.
+  typedef enum bit {
+    ProbeStray,
+    ProbeFrame
+  } probe_kind_t;
+
+  typedef struct {
+    probe_kind_t kind;
+    int unsigned offset;
+    bit from_drain;
+    longint unsigned setup;
+    longint unsigned abort;
+    longint unsigned drain;
+    longint unsigned placed_drain;
+    bit last_r;
+    bit last_b;
+    bit placed;
+    longint unsigned target;
+    bit taken;
+    longint unsigned taken_cycle;
+    longint unsigned irq;
+    int unsigned irq_rises;
+    longint unsigned status;
+    longint unsigned halt_end;
+    int unsigned reads;
+    int unsigned writes;
+    logic [APB_DATA_W-1:0] causes_seen;
+    int unsigned count;
+    int unsigned expected;
+    bit cause;
+    // stray
+    bit on_b;
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ID_W-1:0] taken_id;
+    // start of frame
+    string name;
+  } halt_probe_t;
+
+  halt_probe_t probe_now;
+  halt_probe_t stray_halts[$];
+  halt_probe_t frame_halts[$];
+  bit probe_armed;
+  bit halt_by_status;
+  bit frame_held;
+  longint unsigned frame_release;
+
   always #(HalfPeriod) clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -269,6 +327,25 @@ module tb_top;
     failures.push_back(message);
   endfunction
 
+  function automatic void finish_halt(longint unsigned at, longint unsigned bound);
+    longint unsigned since;
+    halt_now.irq = at;
+    halt_now.last_traffic = u_memory.last_traffic_cycle;
+    since = halt_now.start > halt_now.last_traffic ? halt_now.start : halt_now.last_traffic;
+    halt_now.drain = at - since;
+    if (u_memory.outstanding() != 0) begin
+      fail($sformatf("halt ended with traffic outstanding: %s", u_memory.traffic_state()));
+    end
+    if (halt_now.drain > bound) begin
+      fail($sformatf(
+           "halt cause raised %0d cycles after the last response or W beat", halt_now.drain));
+    end
+    halts.push_back(halt_now);
+    halt_pending   = 1'b0;
+    halt_by_status = 1'b0;
+    merge_active   = 1'b0;
+  endfunction
+
   function automatic void start_halt(bit by_error);
     halt_pending = 1'b1;
     halt_now = '{
@@ -297,13 +374,14 @@ module tb_top;
   // verilator lint_off BLKSEQ
 
   // the first error response starts a halt, and the next rise of irq_o ends it. Only the halt
-  // causes are enabled while a case waits for one.
+  // causes are enabled while a case waits for one, except in the halts of a sweep, where every
+  // cause is.
   always @(posedge clk) begin
-    longint unsigned since;
     if (!rst_n) begin
       halt_pending = 1'b0;
+      halt_by_status = 1'b0;
       merge_active = 1'b0;
-      errors_seen  = 0;
+      errors_seen = 0;
       irq_previous = 1'b0;
     end else begin
       // stage probes
@@ -348,30 +426,98 @@ module tb_top;
       aw_waiting = m_axi_awvalid && !m_axi_awready;
       w_waiting  = m_axi_wvalid && !m_axi_wready;
 
-      if (irq && !irq_previous && halt_pending) begin
-        halt_now.irq = cycle;
-        halt_now.last_traffic = u_memory.last_traffic_cycle;
-        since = halt_now.start > halt_now.last_traffic ? halt_now.start : halt_now.last_traffic;
-        halt_now.drain = cycle - since;
-        if (u_memory.outstanding() != 0) begin
-          fail($sformatf("halt ended with traffic outstanding: %s", u_memory.traffic_state()));
+      if (irq && !irq_previous && probe_armed && probe_now.abort != 0) begin
+        if (probe_now.irq == 0) probe_now.irq = cycle;
+        probe_now.irq_rises++;
+      end
+
+      // a rise that the stray or start of frame may have caused leaves the end of the halt to the
+      // status read
+      if (irq && !irq_previous && halt_pending && !halt_by_status) begin
+        if (probe_armed && probe_now.taken && cycle >= probe_now.taken_cycle + 2) begin
+          halt_by_status = 1'b1;
+        end else begin
+          finish_halt(cycle, DrainBound);
         end
-        if (halt_now.drain > DrainBound) begin
-          fail($sformatf(
-               "halt cause raised %0d cycles after the last response or W beat", halt_now.drain));
-        end
-        halts.push_back(halt_now);
-        halt_pending = 1'b0;
-        merge_active = 1'b0;
       end
       irq_previous = irq;
+    end
+  end
+
+  // a stray goes to the memory model, and a start of frame is released from the pixel source
+  function automatic void place_probe(longint unsigned rule_cycle);
+    if (probe_now.kind == ProbeStray) begin
+      u_memory.add_stray_at(probe_now.on_b, probe_now.id, rule_cycle);
+    end else begin
+      frame_release = rule_cycle;
+    end
+    probe_now.placed = 1'b1;
+    probe_now.target = rule_cycle + 1;
+  endfunction
+
+  // a probe placed at a falling edge is offered at the next rising edge, and cycle already holds
+  // the number of that edge. The halt's last response is the R or B handshake after which the
+  // memory model holds nothing outstanding and no request is offered.
+  always @(negedge clk) begin
+    bit abort_write;
+    bit status_read;
+    bit r_real;
+    bit b_real;
+    bit handshake;
+    int unsigned left;
+    if (rst_n && probe_armed) begin
+      abort_write = s_apb_psel && s_apb_pwrite && s_apb_paddr ==
+          APB_ADDR_W'(tcn_reg_const("CTRL")) && (s_apb_pwdata & tcn_reg_const("CTRL_ABORT")) != 0;
+      if (abort_write && !s_apb_penable && probe_now.setup == 0) begin
+        probe_now.setup = cycle;
+        if (!probe_now.from_drain) place_probe(cycle + 64'(probe_now.offset));
+      end
+      if (abort_write && s_apb_penable && s_apb_pready && probe_now.abort == 0) begin
+        probe_now.abort = cycle;
+      end
+
+      r_real = m_axi_rvalid && m_axi_rready && !axi_r_stray;
+      b_real = m_axi_bvalid && m_axi_bready && !axi_b_stray;
+      left   = u_memory.outstanding() - int'(r_real && m_axi_rlast) - int'(b_real);
+      if (probe_now.abort != 0 && (r_real || b_real) && left == 0 && !m_axi_arvalid &&
+          !m_axi_awvalid) begin
+        probe_now.drain  = cycle;
+        probe_now.last_r = r_real;
+        probe_now.last_b = b_real;
+        if (probe_now.from_drain && !probe_now.placed) begin
+          probe_now.placed_drain = cycle;
+          place_probe(cycle + 64'(probe_now.offset) - 1);
+        end
+      end
+
+      if (probe_now.kind == ProbeFrame) begin
+        handshake = s_axis_tvalid && s_axis_tready && s_axis_tuser[0];
+      end else if (probe_now.on_b) begin
+        handshake = m_axi_bvalid && m_axi_bready && axi_b_stray;
+      end else begin
+        handshake = m_axi_rvalid && m_axi_rready && axi_r_stray;
+      end
+      if (!probe_now.taken && handshake) begin
+        probe_now.taken = 1'b1;
+        probe_now.taken_cycle = cycle;
+        probe_now.taken_id = probe_now.on_b ? m_axi_bid : m_axi_rid;
+      end
+
+      status_read = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+          s_apb_paddr == APB_ADDR_W'(tcn_reg_const("IRQ_STATUS"));
+      if (status_read && (s_apb_prdata & tcn_reg_const(
+              "IRQ_ABORTED"
+          )) != 0 && probe_now.status == 0) begin
+        probe_now.status = cycle;
+      end
     end
   end
 
   // the first beat goes out at the edge that ends the cycle of the named start
   always_comb begin
     source_hold = stream_held && ingest_start_count < hold_count &&
-        !(u_dut.jc_in_start && ingest_start_count + 1 == hold_count);
+        !(u_dut.jc_in_start && ingest_start_count + 1 == hold_count) ||
+        frame_held && 64'(cycle) < frame_release;
   end
 
   // outputs are quiet in reset. In the first cycle after it every ready is high, and the
@@ -640,6 +786,11 @@ module tb_top;
     end
   endtask
 
+  // a write burst is outstanding until its B response
+  function automatic int bursts_outstanding(bit writes);
+    return writes ? u_memory.writes.size() + u_memory.responses.size() : u_memory.reads.size();
+  endfunction
+
   task automatic run_commands(string path);
     int fd;
     int line_number;
@@ -651,6 +802,8 @@ module tb_top;
     logic [31:0] second;
     logic [31:0] third;
     logic [31:0] fourth;
+    logic [31:0] fifth;
+    string channel;
     logic [APB_DATA_W-1:0] data;
     longint unsigned start;
     longint unsigned held_beat;
@@ -809,20 +962,25 @@ module tb_top;
           reset_with_access(first, $sformatf("%s/stream_%0d.txt", case_dir, second));
         end
 
-        "WAIT_READS": begin
+        "WAIT_READS", "WAIT_WRITES": begin
           if ($sscanf(line, "%s %d %d", command, first, second) != 3) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
             continue;
           end
           start = cycle;
-          while (u_memory.reads.size() < int'(first) && cycle - start < 64'(second)) begin
+          while (bursts_outstanding(
+              command == "WAIT_WRITES"
+          ) < int'(first) && cycle - start < 64'(second)) begin
             @(posedge clk);
           end
-          if (u_memory.reads.size() < int'(first)) begin
+          if (bursts_outstanding(command == "WAIT_WRITES") < int'(first)) begin
             fail($sformatf(
-                 "apb.txt:%0d: %0d reads outstanding, never %0d",
+                 "apb.txt:%0d: %0d %s outstanding, never %0d",
                  line_number,
-                 u_memory.reads.size(),
+                 bursts_outstanding(
+                     command == "WAIT_WRITES"
+                 ),
+                 command == "WAIT_WRITES" ? "writes" : "reads",
                  first
                  ));
           end
@@ -880,6 +1038,38 @@ module tb_top;
 
         "CHECK_AXI_ERRORS": check_error_count();
 
+        "STRAY_HALT": begin
+          if ($sscanf(
+                  line,
+                  "%s %s %d %s %d %d %d %d",
+                  command,
+                  channel,
+                  first,
+                  name,
+                  second,
+                  third,
+                  fourth,
+                  fifth
+              ) != 8 || !(channel inside {"R", "B"}) || !(name inside {"abort", "drain"}) ||
+                  first > 15 || (name == "drain" && second == 0)) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          stray_halt(channel == "B", AXI_ID_W'(first), name == "drain", second, third, fourth,
+                     64'(fifth));
+        end
+
+        "FRAME_HALT": begin
+          if ($sscanf(
+                  line, "%s %s %d %d %d %d %d", command, name, first, second, third, fourth, fifth
+              ) != 7) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          frame_halt(name, first, $sformatf("%s/stream_%0d.txt", case_dir, second), third, fourth,
+                     64'(fifth));
+        end
+
         "MARK": begin
           if ($sscanf(line, "%s %s", command, name) != 2) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
@@ -898,6 +1088,249 @@ module tb_top;
     commands_done = 1'b1;
   endtask
 
+  function automatic void probe_disarm();
+    probe_armed = 1'b0;
+    u_memory.strays_on_time = 1'b0;
+    frame_held = 1'b0;
+  endfunction
+
+  // One abort against the stray or start of frame set up in probe_now, which the monitor places
+  // once it sees the CTRL write or the halt's last outstanding response. The task waits for irq_o,
+  // reads IRQ_STATUS until ABORTED is set and writes back the value read or ABORTED alone. Once
+  // the probe has been taken and its count has had time to settle, it reads COUNT_NAME into the
+  // probe's count and IRQ_STATUS into STATUS. An abort that starts no halt disarms the probe.
+  task automatic probe_halt(string where, int unsigned min_reads, int unsigned min_writes,
+                            bit clear_all, string count_name, longint unsigned timeout,
+                            output logic [APB_DATA_W-1:0] status);
+    logic [APB_DATA_W-1:0] aborted;
+    logic [APB_DATA_W-1:0] count;
+    longint unsigned start;
+    bit ok;
+
+    aborted = tcn_reg_const("IRQ_ABORTED");
+    status = '0;
+    probe_armed = 1'b1;
+    apb_write(APB_ADDR_W'(tcn_reg_const("CTRL")), tcn_reg_const("CTRL_ABORT"), 1'b0);
+    if (!halt_pending) begin
+      fail($sformatf("%s: the abort started no halt", where));
+      probe_disarm();
+      return;
+    end
+    probe_now.reads  = halt_now.reads;
+    probe_now.writes = halt_now.writes;
+    if (halt_now.reads < min_reads || halt_now.writes < min_writes) begin
+      fail($sformatf(
+           "%s: %0d reads and %0d writes outstanding at the abort, wanted %0d and %0d",
+           where,
+           halt_now.reads,
+           halt_now.writes,
+           min_reads,
+           min_writes
+           ));
+    end
+
+    // the abort's cause
+    start = cycle;
+    while (!irq && cycle - start < timeout) @(posedge clk);
+    do begin
+      apb_read(APB_ADDR_W'(tcn_reg_const("IRQ_STATUS")), status, ok);
+      probe_now.causes_seen |= status;
+    end while (ok && (status & aborted) == '0 && cycle - start < timeout);
+    if ((status & aborted) == '0) begin
+      fail($sformatf("%s: ABORTED not raised within %0d cycles", where, timeout));
+    end else if (halt_pending) begin
+      finish_halt(probe_now.status, DrainBound + StatusPoll);
+    end
+    if (halts.size() != 0) probe_now.halt_end = halts[$].irq;
+    apb_write(APB_ADDR_W'(tcn_reg_const("IRQ_STATUS")), clear_all ? status : aborted, 1'b0);
+
+    // a start of frame also waits for the rest of its stream
+    while ((!probe_now.taken || probe_now.kind == ProbeFrame && u_source.busy()) &&
+           cycle - start < timeout) begin
+      @(posedge clk);
+    end
+    repeat (ProbeSettle) @(posedge clk);
+    apb_read(APB_ADDR_W'(tcn_reg_const(count_name)), count, ok);
+    apb_read(APB_ADDR_W'(tcn_reg_const("IRQ_STATUS")), status, ok);
+    probe_now.causes_seen |= status;
+    probe_now.count = count;
+  endtask
+
+  function automatic void check_probe_placed(string where, string what);
+    if (!probe_now.placed) begin
+      fail($sformatf(
+           "%s: no %s seen to place the %s against",
+           where,
+           probe_now.from_drain ? "last outstanding response" : "abort",
+           what
+           ));
+    end else if (!probe_now.taken) begin
+      fail($sformatf("%s: the %s was never taken", where, what));
+    end else if (probe_now.taken_cycle != probe_now.target) begin
+      fail($sformatf(
+           "%s: the %s was taken in cycle %0d, placed for %0d",
+           where,
+           what,
+           probe_now.taken_cycle,
+           probe_now.target
+           ));
+    end
+    if (probe_now.abort != probe_now.setup + 1) begin
+      fail($sformatf(
+           "%s: the ABORT write took %0d wait states", where, probe_now.abort - probe_now.setup - 1
+           ));
+    end
+    if (probe_now.from_drain && probe_now.drain != probe_now.placed_drain) begin
+      fail($sformatf(
+           "%s: the last outstanding response moved from cycle %0d to %0d",
+           where,
+           probe_now.placed_drain,
+           probe_now.drain
+           ));
+    end
+  endfunction
+
+  // every cause cleared, so irq_o must fall
+  task automatic finish_probe(string where, logic [APB_DATA_W-1:0] status);
+    bit ok;
+    apb_write(APB_ADDR_W'(tcn_reg_const("IRQ_STATUS")), status, 1'b0);
+    apb_read(APB_ADDR_W'(tcn_reg_const("IRQ_STATUS")), status, ok);
+    if (ok && status != '0) begin
+      fail($sformatf("%s: IRQ_STATUS reads %08h once cleared", where, status));
+    end else if (irq) begin
+      fail($sformatf("%s: irq_o high with every cause cleared", where));
+    end
+
+    if (probe_now.kind == ProbeStray) stray_halts.push_back(probe_now);
+    else frame_halts.push_back(probe_now);
+    probe_disarm();
+  endtask
+
+  // One abort with one stray taken OFFSET cycles after the abort's access cycle, or after the
+  // halt's last outstanding response. The case enables every cause beforehand, and the count is
+  // checked against the strays the memory model sent since the last reset.
+  task automatic stray_halt(bit on_b, logic [AXI_ID_W-1:0] id, bit from_drain, int unsigned offset,
+                            int unsigned min_reads, int unsigned min_writes,
+                            longint unsigned timeout);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] protocol;
+    int unsigned sent_before;
+    string where;
+
+    protocol = tcn_reg_const("IRQ_PROTOCOL_ERROR");
+    where =
+        $sformatf("stray %s at %s+%0d", on_b ? "B" : "R", from_drain ? "drain" : "abort", offset);
+    if (halt_pending) begin
+      fail($sformatf("%s: a halt is already in progress", where));
+      return;
+    end
+    if (irq) fail($sformatf("%s: irq_o high before the abort", where));
+
+    probe_now = '{
+        kind: ProbeStray,
+        on_b: on_b,
+        id: id,
+        from_drain: from_drain,
+        offset: offset,
+        default: '0
+    };
+    sent_before = u_memory.strays_since_reset;
+    u_memory.strays_on_time = 1'b1;
+    probe_halt(where, min_reads, min_writes, 1'b1, "PROTO_ERRORS", timeout, status);
+    if (!probe_armed) return;
+    probe_now.expected = u_memory.strays_since_reset;
+    probe_now.cause = (probe_now.causes_seen & protocol) != '0;
+
+    check_probe_placed(where, "stray");
+    if (u_memory.strays_since_reset != sent_before + 1) begin
+      fail($sformatf(
+           "%s: %0d strays sent, expected one", where, u_memory.strays_since_reset - sent_before));
+    end
+    if (probe_now.count != probe_now.expected || !probe_now.cause) begin
+      fail($sformatf(
+           "%s (cycle %0d, id %0d): PROTO_ERRORS reads %0d, expected %0d; PROTOCOL_ERROR %s",
+           where,
+           probe_now.taken_cycle,
+           probe_now.taken_id,
+           probe_now.count,
+           probe_now.expected,
+           probe_now.cause ? "raised" : "never raised"
+           ));
+    end
+    if ((status & protocol) != '0 && !irq) begin
+      fail($sformatf("%s: irq_o low with PROTOCOL_ERROR set and enabled", where));
+    end
+    finish_probe(where, status);
+  endtask
+
+  // One abort with one start of frame taken OFFSET cycles after the abort's access cycle. The
+  // case enables every cause beforehand and gives the frames the block must drop for it.
+  task automatic frame_halt(string name, int unsigned offset, string stream_path,
+                            int unsigned expected, int unsigned min_writes,
+                            longint unsigned timeout);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] count_before;
+    logic [APB_DATA_W-1:0] dropped_cause;
+    logic [APB_DATA_W-1:0] wanted;
+    int problems;
+    bit ok;
+    string where;
+
+    dropped_cause = tcn_reg_const("IRQ_FRAME_DROPPED");
+    where = $sformatf("%s start of frame at abort+%0d", name, offset);
+    if (halt_pending || u_source.busy()) begin
+      fail($sformatf("%s: a halt is in progress or the pixel source is busy", where));
+      return;
+    end
+    if (irq) fail($sformatf("%s: irq_o high before the abort", where));
+    apb_read(APB_ADDR_W'(tcn_reg_const("FRAMES_DROPPED")), count_before, ok);
+    if (!ok) return;
+
+    // the frame waits in the pixel source until the abort's setup cycle places it
+    probe_now = '{
+        kind: ProbeFrame,
+        name: name,
+        offset: offset,
+        expected: expected,
+        default: '0
+    };
+    frame_release = '1;
+    frame_held = 1'b1;
+    u_source.append_file(stream_path, problems);
+    if (problems != 0) fail($sformatf("%s has %0d bad lines", stream_path, problems));
+
+    // ABORTED alone is cleared, so that FRAME_DROPPED stays to be read
+    probe_halt(where, 0, min_writes, 1'b0, "FRAMES_DROPPED", timeout, status);
+    if (!probe_armed) return;
+    probe_now.count -= count_before;
+    probe_now.cause = (status & dropped_cause) != '0;
+    wanted = expected != 0 ? dropped_cause : '0;
+
+    check_probe_placed(where, "start of frame");
+    if (probe_now.count != expected) begin
+      fail($sformatf(
+           "%s (cycle %0d): FRAMES_DROPPED rose by %0d, expected %0d",
+           where,
+           probe_now.taken_cycle,
+           probe_now.count,
+           expected
+           ));
+    end
+    if ((status & IrqCauses) != wanted) begin
+      fail($sformatf(
+           "%s (cycle %0d): IRQ_STATUS reads %08h with ABORTED cleared, expected %08h",
+           where,
+           probe_now.taken_cycle,
+           status,
+           wanted
+           ));
+    end
+    if ((status & IrqCauses) != '0 && !irq) begin
+      fail($sformatf("%s: irq_o low with IRQ_STATUS %08h and every cause enabled", where, status));
+    end
+    finish_probe(where, status);
+  endtask
+
   // a stray response must be counted by the block exactly once.
   task automatic check_strays();
     logic [APB_DATA_W-1:0] data;
@@ -912,8 +1345,35 @@ module tb_top;
     end
   endtask
 
+  function automatic void write_probe(int fd, string prefix, halt_probe_t probe, string count,
+                                      string cause);
+    string last;
+    $fwrite(fd, "%s_reads %0d\n", prefix, probe.reads);
+    $fwrite(fd, "%s_writes %0d\n", prefix, probe.writes);
+    $fwrite(fd, "%s_abort %0d\n", prefix, probe.abort);
+    $fwrite(fd, "%s_taken %0d\n", prefix, probe.taken_cycle);
+    $fwrite(fd, "%s_after_abort %0d\n", prefix, longint'(probe.taken_cycle - probe.abort));
+    if (probe.drain != 0) begin
+      last = probe.last_r ? "R" : "";
+      if (probe.last_b) last = {last, "B"};
+      $fwrite(fd, "%s_last %s\n", prefix, last);
+      $fwrite(fd, "%s_after_last %0d\n", prefix,
+              longint'(probe.taken_cycle) - longint'(probe.drain));
+    end
+    $fwrite(fd, "%s_end %0d\n", prefix, probe.halt_end);
+    $fwrite(fd, "%s_after_end %0d\n", prefix,
+            longint'(probe.taken_cycle) - longint'(probe.halt_end));
+    $fwrite(fd, "%s_irq %0d\n", prefix, probe.irq);
+    $fwrite(fd, "%s_after_irq %0d\n", prefix, longint'(probe.taken_cycle) - longint'(probe.irq));
+    $fwrite(fd, "%s_irq_rises %0d\n", prefix, probe.irq_rises);
+    $fwrite(fd, "%s_%s %0d\n", prefix, count, probe.count);
+    $fwrite(fd, "%s_expected %0d\n", prefix, probe.expected);
+    $fwrite(fd, "%s_%s %0d\n", prefix, cause, probe.cause);
+  endfunction
+
   task automatic write_results(string path, longint unsigned mismatches);
     int fd;
+    string prefix;
     fd = $fopen(path, "w");
     if (fd == 0) begin
       $display("tb: cannot write %s", path);
@@ -945,6 +1405,17 @@ module tb_top;
       $fwrite(fd, "halt_%0d_late_strobes %0d\n", i, halts[i].late_strobes);
     end
     if (halt_pending) $fwrite(fd, "halt_unfinished %0d\n", halt_now.start);
+    foreach (stray_halts[i]) begin
+      prefix = $sformatf("stray_halt_%0d", i);
+      $fwrite(fd, "%s_channel %s\n", prefix, stray_halts[i].on_b ? "B" : "R");
+      $fwrite(fd, "%s_id %0d\n", prefix, stray_halts[i].taken_id);
+      write_probe(fd, prefix, stray_halts[i], "proto_errors", "protocol_error");
+    end
+    foreach (frame_halts[i]) begin
+      prefix = $sformatf("frame_halt_%0d", i);
+      $fwrite(fd, "%s_name %s\n", prefix, frame_halts[i].name);
+      write_probe(fd, prefix, frame_halts[i], "dropped", "frame_dropped");
+    end
     foreach (resets[i]) begin
       $fwrite(fd, "reset_%0d_start %0d\n", i, resets[i].start);
       $fwrite(fd, "reset_%0d_reads %0d\n", i, resets[i].reads);

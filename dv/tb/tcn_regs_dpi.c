@@ -1,3 +1,5 @@
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../../sw/tcn_hdr_regs.h"
@@ -37,6 +39,7 @@ static const struct tcn_named_value tcn_constants[] = {
   {"IRQ_PROTOCOL_ERROR", TCN_IRQ_PROTOCOL_ERROR},
   {"IRQ_AXI_ERROR", TCN_IRQ_AXI_ERROR},
   {"IRQ_ABORTED", TCN_IRQ_ABORTED},
+  {"IRQ_FRAME_DROPPED", TCN_IRQ_FRAME_DROPPED},
   {"DESC_JOB_ID", TCN_DESC_JOB_ID},
   {"DESC_CTRL", TCN_DESC_CTRL},
   {"DESC_SIZE", TCN_DESC_SIZE},
@@ -57,7 +60,9 @@ unsigned tcn_reg_const(const char *name) {
   for (i = 0; i < sizeof(tcn_constants) / sizeof(tcn_constants[0]); i++) {
     if (strcmp(tcn_constants[i].name, name) == 0) return tcn_constants[i].value;
   }
-  return 0xFFFFFFFFu;
+  /* a misspelt name would otherwise read as an address of all ones */
+  fprintf(stderr, "tb: no register constant named %s\n", name);
+  abort();
 }
 
 static const unsigned tcn_staging[] = {

@@ -21,6 +21,10 @@ FAR_MARGIN = 8
 # relative error of the interpolated exp2 mantissa, with margin
 MANTISSA_TOLERANCE = 1e-4
 
+# a sweep of stray probes over a halt runs at least this many cycles past the rise of irq_o
+PROBE_BEYOND = 8
+PROBE_KEYS = ("channel", "anchor", "offset", "anchor_cycle", "taken", "halt", "counted", "sent")
+
 
 def read_results(path):
     results = {}
@@ -663,9 +667,13 @@ class Checker:
             expect = entry.get("expect", {})
             if "halt" in entry:
                 key = f"halt_{entry['halt']}"
-                self.report(f"{name}: halt ended by irq_o", self.results.get(f"{key}_by_irq"), "1",
-                            self.results.get(f"{key}_by_irq") == 1)
-                self.note(f"{name}: halt drain cycles", self.results.get(f"{key}_drain"))
+                # a stray's PROTOCOL_ERROR may hold irq_o, and then the drain is not measured
+                if self.results.get(f"{key}_irq_shared") == 1:
+                    self.note(f"{name}: irq_o shared with a stray", 1)
+                else:
+                    self.report(f"{name}: halt ended by irq_o", self.results.get(f"{key}_by_irq"),
+                                "1", self.results.get(f"{key}_by_irq") == 1)
+                    self.note(f"{name}: halt drain cycles", self.results.get(f"{key}_drain"))
             else:
                 key = f"reset_{entry['reset']}"
                 traffic = self.results.get(f"{key}_reads", 0) + self.results.get(f"{key}_writes", 0)
@@ -679,6 +687,9 @@ class Checker:
             if "owed" in expect:
                 seen = self.results.get(f"{key}_owed_beats", 0)
                 self.report(f"{name}: W beats owed", seen, ">= 1", seen >= 1)
+            if "writes" in expect:
+                seen = self.results.get(f"{key}_writes", 0)
+                self.report(f"{name}: writes outstanding", seen, ">= 1", seen >= 1)
 
     # configured stray cycles inside a job's span, or after every job
     def check_strays(self, spec):
@@ -693,6 +704,54 @@ class Checker:
             self.report(f"stray at {cycle} while idle: jobs running", inside, "0", inside == 0)
         self.report("strays sent", self.results.get("strays", 0), spec.get("count", 0),
                     self.results.get("strays", 0) == spec.get("count", 0))
+
+    def probes(self):
+        count = 0
+        while f"probe_{count}_channel" in self.results:
+            count += 1
+        return [{key: self.results.get(f"probe_{n}_{key}") for key in PROBE_KEYS}
+                for n in range(count)]
+
+    # One sweep of stray probes: every offset ran once, in its cycle, and was counted once. A
+    # sweep over a halt reaches past the rise of irq_o for the halt's cause, and one over a job's
+    # drain reports where its strays fell against the last response.
+    def check_probes(self, spec):
+        first, last = (int(v) for v in spec["offsets"])
+        where = "on the idle block" if spec["from"] == "now" else f"from the {spec['from']}"
+        name = f"{spec['channel']} strays {where}"
+        chosen = [p for p in self.probes()
+                  if p["channel"] == spec["channel"] and p["anchor"] == spec["from"]]
+        offsets = sorted(p["offset"] for p in chosen)
+        self.report(f"{name}: offsets {first} to {last}", len(offsets), last - first + 1,
+                    offsets == list(range(first, last + 1)))
+        misplaced = [p["offset"] for p in chosen if p["taken"] != p["anchor_cycle"] + p["offset"]]
+        self.report(f"{name}: taken off their cycle", len(misplaced), "0", not misplaced)
+        lost = [p["offset"] for p in chosen if p["counted"] != 1 or p["sent"] != 1]
+        self.report(f"{name}: not counted once", " ".join(map(str, lost)) or 0, "0", not lost)
+        if spec["from"] == "now":
+            return
+
+        halts = [f"halt_{p['halt']}" for p in chosen]
+        rises = [self.results[f"{h}_end"] - p["anchor_cycle"] for h, p in zip(halts, chosen)
+                 if self.results.get(f"{h}_by_irq") == 1]
+        if not rises:
+            self.report(f"{name}: rise of irq_o for the halt measured", 0, ">= 1", False)
+        else:
+            self.report(f"{name}: last offset, irq_o rose at {max(rises)}", last,
+                        f">= {max(rises) + PROBE_BEYOND}", last >= max(rises) + PROBE_BEYOND)
+        if spec["from"] == "last":
+            foreseen = sum(1 for h, p in zip(halts, chosen)
+                           if self.results.get(f"{h}_last_response") != p["anchor_cycle"])
+            self.report(f"{name}: last response not where foreseen", foreseen, "0", foreseen == 0)
+        traffic = [self.results.get(f"{h}_last_response", 0) != 0 for h in halts]
+        if spec["from"] == "abort" and any(traffic):
+            spread = sorted({p["taken"] - self.results[f"{h}_last_response"]
+                             for h, p, busy in zip(halts, chosen, traffic) if busy})
+            # a stray on the channel of the last response cannot share its cycle
+            missed = [d for d in range(-4, 5) if d != 0 and d not in spread]
+            self.note(f"{name}: cycles after the last response", f"{spread[0]} to {spread[-1]}")
+            self.report(f"{name}: cycles missed within 4 of the last response",
+                        " ".join(map(str, missed)) or 0, "0", not missed)
 
     def run(self):
         if self.model_only:
@@ -716,6 +775,7 @@ class Checker:
             "quad_gain": (self.check_quad_gain, False),
             "hist": (self.check_hist, False),
             "strays": (self.check_strays, True),
+            "probes": (self.check_probes, True),
         }
         for name, spec in self.meta.get("checks", {}).items():
             specs = spec if isinstance(spec, list) else [spec]

@@ -35,6 +35,12 @@ HALT_CAUSES = regs.IRQ_AXI_ERROR | regs.IRQ_ABORTED
 STATUS_IDLE = regs.STATUS_QUEUE_COUNT_MASK | regs.STATUS_BUSY | regs.STATUS_HALTED \
     | regs.STATUS_DRAINING
 
+# a stray probe is taken within this many cycles of its anchor, and its count is read this long
+# after the halt
+PROBE_TIMEOUT = 2000
+PROBE_SETTLE = 300
+PROBE_ANCHORS = {"abort": "ABORT", "last": "LAST"}
+
 # what RESET_ACCESS leaves behind: its probe write of DESC_JOB_ID and two strays
 PROBE_JOB_ID = 0xA5C3
 PROBE_STRAYS = 2
@@ -599,6 +605,75 @@ class CaseBuilder:
             raise KeyError(f"unknown channel {channel}")
         self.config_extra.append(f"stray {channel} {int(ident)} {int(cycle)}")
 
+    # One halt per offset, each with one stray taken that many cycles after the ABORT write's
+    # access cycle or after the last response the halt waits for. With every cause enabled the
+    # stray must be counted once and raise PROTOCOL_ERROR, whichever step of the halt it meets.
+    def stray_sweep(self, step):
+        spec = step["stray_sweep"]
+        channel = spec["channel"]
+        anchor = spec.get("from", "abort")
+        if channel not in CHANNELS or anchor not in PROBE_ANCHORS:
+            raise KeyError(f"bad stray sweep {spec}")
+        if anchor == "last" and "job" not in spec:
+            raise ValueError("a sweep from the last response needs a job in flight")
+        first, last = (int(v) for v in spec["offsets"])
+        self.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+        for offset in range(first, last + 1):
+            self.apb.append(f"# stray {channel} {offset} cycles after the {anchor} of a halt")
+            expect = None
+            if "job" in spec:
+                self.push({"push": spec["job"]})
+                reached = self.enter_pass(spec)
+                reads, writes = (int(v) for v in spec.get("traffic", [1, 1]))
+                self.apb.append(f"WAIT_TRAFFIC {reads} {writes} {self.max_cycles}")
+                self.engine.abort_running(reached)
+                desc = self.jobs[spec["job"]].desc
+                expect = {"pass": model.pass_sequence(desc)[reached - 1].name, "reads": reads,
+                          "writes": writes}
+            else:
+                self.engine.abort()
+            self.engine.halt_cause = "abort"
+            self.apb.append(f"STRAY_ARM {channel} {PROBE_ANCHORS[anchor]} {offset}")
+            self.write(regs.CTRL, regs.CTRL_ABORT)
+            self.note_halt(expect)
+            self.aborts += 1
+            self.apb.append(f"STRAY_CHECK {PROBE_TIMEOUT}")
+            self.apb.append(f"HALT_WAIT {self.max_cycles}")
+            self.apb.append("WAIT_IRQ 2")
+            self.read(regs.IRQ_STATUS, regs.IRQ_ABORTED, HALT_CAUSES)
+            self.write(regs.IRQ_STATUS, regs.IRQ_ABORTED)
+            self.engine.clear_halt()
+            self.read(regs.STATUS, 0, STATUS_IDLE)
+            self.probe_count()
+        self.write(regs.IRQ_ENABLE, HALT_CAUSES)
+
+    # one stray on an idle block, long after the last halt
+    def stray_idle(self, step):
+        spec = step["stray_idle"]
+        if spec["channel"] not in CHANNELS:
+            raise KeyError(f"unknown channel {spec['channel']}")
+        self.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+        self.apb.append(f"DELAY {int(spec.get('delay', 4000))}")
+        self.apb.append(f"# stray {spec['channel']} on the idle block")
+        self.apb.append(f"STRAY_ARM {spec['channel']} NOW 1")
+        self.apb.append(f"STRAY_CHECK {PROBE_TIMEOUT}")
+        self.probe_count()
+        self.write(regs.IRQ_ENABLE, HALT_CAUSES)
+
+    # The count must have gone up by exactly the probe, so a lost stray fails its own check only,
+    # and PROTOCOL_ERROR alone must hold irq_o.
+    def probe_count(self):
+        self.apb.append(f"DELAY {PROBE_SETTLE}")
+        self.engine.proto_errors += 1
+        self.apb.append("CHECK_PROTO_ERRORS")
+        self.read(regs.AXI_ERRORS, self.engine.axi_errors)
+        self.read(regs.IRQ_STATUS, regs.IRQ_PROTOCOL_ERROR, regs.IRQ_ALL)
+        self.apb.append("WAIT_IRQ 2")
+        self.write(regs.IRQ_STATUS, regs.IRQ_PROTOCOL_ERROR)
+        self.read(regs.IRQ_STATUS, 0, regs.IRQ_ALL)
+        self.apb.append("WAIT_IRQ_LOW 4")
+        self.apb.append("STRAY_CLOSE")
+
     # PROTO_ERRORS after the strays sent so far, the cause they raise, and no halt from them
     def check_proto(self, step):
         count = int(step["check_proto"])
@@ -719,6 +794,10 @@ class CaseBuilder:
                 self.stray(step)
             elif "check_proto" in step:
                 self.check_proto(step)
+            elif "stray_sweep" in step:
+                self.stray_sweep(step)
+            elif "stray_idle" in step:
+                self.stray_idle(step)
             else:
                 raise KeyError(f"unknown step {step}")
         if self.engine.queue:

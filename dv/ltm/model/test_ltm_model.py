@@ -648,6 +648,44 @@ def test_checks_find_faults():
         assert any("outside the clamps" in line for line in failures), failures
 
 
+# The probe check on results made up for one sweep from the abort, with the last response 5
+# cycles and the rise of irq_o 7 cycles after each ABORT write.
+def probe_results(last, lost=(), skipped=()):
+    values, n = {}, 0
+    for offset in range(last + 1):
+        if offset in skipped:
+            continue
+        anchor = 1000 * (n + 1)
+        values.update({f"probe_{n}_channel": "R", f"probe_{n}_anchor": "abort",
+                       f"probe_{n}_offset": offset, f"probe_{n}_anchor_cycle": anchor,
+                       f"probe_{n}_taken": anchor + offset, f"probe_{n}_halt": n,
+                       f"probe_{n}_counted": 0 if offset in lost else 1, f"probe_{n}_sent": 1,
+                       f"halt_{n}_end": anchor + 7, f"halt_{n}_by_irq": int(offset > 7),
+                       f"halt_{n}_last_response": anchor + 5})
+        n += 1
+    return values
+
+
+def probe_failures(values, last):
+    checker = object.__new__(check_case.Checker)
+    checker.results, checker.passed, checker.failed = values, 0, 0
+    text = io.StringIO()
+    with contextlib.redirect_stdout(text):
+        checker.check_probes({"channel": "R", "from": "abort", "offsets": [0, last]})
+    return [line for line in text.getvalue().splitlines() if line.endswith("FAIL")]
+
+
+def test_probe_check():
+    assert probe_failures(probe_results(16), 16) == []
+    failures = probe_failures(probe_results(16, lost={6}), 16)
+    assert len(failures) == 1 and "not counted once" in failures[0], failures
+    failures = probe_failures(probe_results(16, skipped={4}), 16)
+    assert any("offsets 0 to 16" in line for line in failures), failures
+    assert any("within 4 of the last response" in line for line in failures), failures
+    failures = probe_failures(probe_results(12), 12)
+    assert len(failures) == 1 and "irq_o rose at 7" in failures[0], failures
+
+
 # the tone figures against the scene generator's own measure
 
 def test_edge_figures():

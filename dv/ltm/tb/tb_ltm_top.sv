@@ -19,6 +19,9 @@ module tb_ltm_top;
   // counts against it
   localparam longint unsigned HaltReach = 8;
 
+  // a stray probe is placed one edge ahead of the edge that takes it
+  localparam longint unsigned ProbeLead = 1;
+
   // the testbench drives the reset from its command process and the clock has a start value.
   // verilator lint_off SYNCASYNCNET
   // verilator lint_off PROCASSINIT
@@ -108,6 +111,8 @@ module tb_ltm_top;
     int unsigned owed_beats;
     int unsigned late_requests;
     int unsigned late_strobes;
+    longint unsigned last_response;
+    bit irq_shared;
   } halt_record_t;
 
   halt_record_t halts[$];
@@ -126,6 +131,46 @@ module tb_ltm_top;
 
   // apb wait states
   int unsigned apb_waits;
+
+  // interrupt causes that a stray may have raised
+  logic [APB_DATA_W-1:0] irq_enable_shadow;
+  bit stray_cause_pending;
+
+  // PROTO_ERRORS and the strays sent at its previous check
+  int unsigned proto_base_read;
+  int unsigned proto_base_strays;
+
+  // stray probes, one armed at a time
+  typedef enum int {
+    AnchorAbort,
+    AnchorLast,
+    AnchorNow
+  } probe_anchor_e;
+
+  typedef struct {
+    bit on_b;
+    probe_anchor_e anchor_kind;
+    longint unsigned offset;
+    bit anchored;
+    longint unsigned anchor;
+    bit placed;
+    int rule;
+    logic [AXI_ID_W-1:0] id;
+    bit taken;
+    longint unsigned taken_cycle;
+    bit abort_seen;
+    int halt;
+    longint unsigned irq_rise;
+    bit proto_checked;
+    int unsigned proto_counted;
+    int unsigned proto_sent;
+  } probe_t;
+
+  probe_t probe;
+  bit probe_armed;
+  probe_t probes[$];
+  string probe_label;
+  bit probe_irq_previous;
 
   // first cycles after a reset
   int unsigned edges_since_reset;
@@ -232,6 +277,7 @@ module tb_ltm_top;
   );
 
   function automatic void fail(string message);
+    if (probe_label != "") message = {probe_label, ": ", message};
     $display("tb: FAIL at cycle %0d: %s", cycle, message);
     failures.push_back(message);
   endfunction
@@ -249,7 +295,9 @@ module tb_ltm_top;
         writes: u_memory.writes.size() + u_memory.responses.size(),
         owed_beats: u_memory.owed_write_beats(),
         late_requests: 0,
-        late_strobes: 0
+        late_strobes: 0,
+        last_response: 0,
+        irq_shared: stray_cause_pending && (irq_enable_shadow & IrqProtocolError) != 0
     };
     if (by_error) begin
       halt_now.start = u_memory.first_error.cycle;
@@ -298,6 +346,10 @@ module tb_ltm_top;
       ar_waiting   = 1'b0;
       aw_waiting   = 1'b0;
       w_waiting    = 1'b0;
+      irq_enable_shadow = '0;
+      stray_cause_pending = 1'b0;
+      proto_base_read = 0;
+      proto_base_strays = 0;
     end else begin
       if (u_memory.error_responses != errors_seen) begin
         if (!halt_pending && u_memory.first_error.valid) start_halt(1'b1);
@@ -320,8 +372,89 @@ module tb_ltm_top;
       aw_waiting = m_axi_awvalid && !m_axi_awready;
       w_waiting  = m_axi_wvalid && !m_axi_wready;
 
-      if (irq && !irq_previous && halt_pending) end_halt(1'b1);
+      // once a stray may have raised PROTOCOL_ERROR, a rise of irq_o no longer marks the end
+      if (irq && !irq_previous && halt_pending && !halt_now.irq_shared) end_halt(1'b1);
       irq_previous = irq;
+
+      if (halt_pending && ((m_axi_rvalid && m_axi_rready && !axi_r_stray) ||
+                           (m_axi_bvalid && m_axi_bready && !axi_b_stray)))
+        halt_now.last_response = cycle;
+      if ((m_axi_rvalid && m_axi_rready && axi_r_stray) ||
+          (m_axi_bvalid && m_axi_bready && axi_b_stray))
+        stray_cause_pending = 1'b1;
+      if (halt_pending && stray_cause_pending && (irq_enable_shadow & IrqProtocolError) != 0)
+        halt_now.irq_shared = 1'b1;
+    end
+  end
+
+  // probe anchors and the stray taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_irq_previous = 1'b0;
+    end else begin
+      if (probe_armed && probe.anchor_kind == AnchorAbort && probe.anchored && !probe.abort_seen &&
+          s_apb_psel && s_apb_penable && s_apb_pready && is_abort_write()) begin
+        probe.abort_seen = 1'b1;
+        if (cycle != probe.anchor) begin
+          fail($sformatf("ABORT write completed in cycle %0d, expected %0d", cycle, probe.anchor));
+        end
+      end
+      if (probe_armed && probe.placed && !probe.taken &&
+          (probe.on_b ? m_axi_bvalid && m_axi_bready && axi_b_stray :
+                        m_axi_rvalid && m_axi_rready && axi_r_stray)) begin
+        probe.taken = 1'b1;
+        probe.taken_cycle = cycle;
+        if ((probe.on_b ? u_memory.stray_presented_b : u_memory.stray_presented_r) != probe.rule) begin
+          fail("a stray other than the probe was taken");
+        end
+        if (cycle != probe.anchor + probe.offset) begin
+          fail($sformatf(
+               "stray taken in cycle %0d, expected %0d", cycle, probe.anchor + probe.offset));
+        end
+        if (probe.on_b ? m_axi_awvalid && m_axi_awready && m_axi_awid == probe.id :
+                         m_axi_arvalid && m_axi_arready && m_axi_arid == probe.id) begin
+          fail($sformatf(
+               "a request with ID %0d was issued in the cycle its stray was taken", probe.id));
+        end
+      end else if (probe_armed && probe.taken && probe.irq_rise == 0 && irq && !probe_irq_previous) begin
+        probe.irq_rise = cycle;
+      end
+      probe_irq_previous = irq;
+    end
+  end
+
+  // The probe is placed in the memory model between edges, so that the next edge presents it
+  // and the one after takes it, with rready and bready high.
+  always @(negedge clk) begin
+    if (rst_n && probe_armed && !probe.placed) begin
+      if (!probe.anchored) begin
+        case (probe.anchor_kind)
+          AnchorAbort: begin
+            if (s_apb_psel && !s_apb_penable && is_abort_write()) begin
+              probe.anchor   = cycle + 1;
+              probe.anchored = 1'b1;
+            end
+          end
+          AnchorLast: begin
+            if (halt_pending && last_response_next()) begin
+              probe.anchor   = cycle;
+              probe.anchored = 1'b1;
+            end
+          end
+          default: begin
+            probe.anchor   = cycle;
+            probe.anchored = 1'b1;
+          end
+        endcase
+      end
+      if (probe.anchored && cycle + ProbeLead == probe.anchor + probe.offset) place_probe();
+      else if (probe.anchored && cycle + ProbeLead > probe.anchor + probe.offset) begin
+        fail(
+            $sformatf(
+            "probe %0d cycles after cycle %0d cannot be placed any more", probe.offset, probe.anchor
+            ));
+        probe.placed = 1'b1;
+      end
     end
   end
 
@@ -396,6 +529,42 @@ module tb_ltm_top;
     return address[APB_ADDR_W-1:2] == offset[APB_ADDR_W-1:2];
   endfunction
 
+  function automatic bit is_abort_write();
+    return s_apb_pwrite && same_word(s_apb_paddr, RegCtrl) && (s_apb_pwdata & CtrlAbort) != 0;
+  endfunction
+
+  // The next edge takes the last response the memory model owes, with nothing else in flight.
+  // Both readies are high, so a presented response is taken there.
+  function automatic bit last_response_next();
+    bit r_last;
+    bit b_last;
+    if (m_axi_arvalid || m_axi_awvalid || u_memory.writes.size() != 0 || u_memory.beats.size() != 0)
+      return 1'b0;
+    r_last = m_axi_rvalid && !axi_r_stray && m_axi_rlast;
+    b_last = m_axi_bvalid && !axi_b_stray;
+    if (u_memory.reads.size() != int'(r_last) || u_memory.responses.size() != int'(b_last))
+      return 1'b0;
+    return r_last || b_last;
+  endfunction
+
+  // an ID that nothing holds and that the next edge cannot hand out, starting from the offset
+  function automatic void place_probe();
+    logic [AXI_ID_W-1:0] id;
+    bit busy;
+    probe.placed = 1'b1;
+    for (int unsigned i = 0; i < AXI_IDS; i++) begin
+      id = AXI_ID_W'(probe.offset + i);
+      if (probe.on_b) busy = u_memory.write_busy[id] || (m_axi_awvalid && m_axi_awid == id);
+      else busy = u_memory.read_id_busy(id) || (m_axi_arvalid && m_axi_arid == id);
+      if (busy) continue;
+      probe.id   = id;
+      probe.rule = u_memory.stray_rules.size();
+      u_memory.add_stray(probe.on_b, id);
+      return;
+    end
+    fail("no free ID for the stray probe");
+  endfunction
+
   // jobs counted by a read of JOBS_DONE
   function automatic void note_jobs_done(logic [APB_DATA_W-1:0] count);
     if (count < jobs_counted || count - jobs_counted > MaxJobsPerRead) begin
@@ -423,6 +592,12 @@ module tb_ltm_top;
     if (!timed_out && !error && same_word(address, RegIrqStatus) && (data & IrqAxiError) != 0) begin
       u_memory.rearm_error_capture();
     end
+    if (!timed_out && !error && same_word(
+            address, RegIrqStatus
+        ) && (data & IrqProtocolError) != 0) begin
+      stray_cause_pending = 1'b0;
+    end
+    if (!timed_out && !error && same_word(address, RegIrqEnable)) irq_enable_shadow = data;
     if (timed_out) fail($sformatf("APB write to %03h never completed", address));
     else if (error != expect_error) begin
       seen = error ? "PSLVERR, expected OKAY" : "OKAY, expected PSLVERR";
@@ -447,10 +622,11 @@ module tb_ltm_top;
   endtask
 
   function automatic void note_reset();
-    resets.push_back(
-        '{by_error: 1'b0, by_irq: 1'b0, start: cycle, finish: 0, last_traffic: 0, drain: 0,
-        reads: u_memory.reads.size(), writes: u_memory.writes.size() + u_memory.responses.size(),
-        owed_beats: u_memory.owed_write_beats(), late_requests: 0, late_strobes: 0});
+    resets.push_back('{by_error: 1'b0, by_irq: 1'b0, start: cycle, finish: 0, last_traffic: 0,
+                     drain: 0, reads: u_memory.reads.size(),
+                     writes: u_memory.writes.size() + u_memory.responses.size(),
+                     owed_beats: u_memory.owed_write_beats(), late_requests: 0, late_strobes: 0,
+                     last_response: 0, irq_shared: 1'b0});
   endfunction
 
   // jobs completed before a reset keep their numbers
@@ -587,6 +763,7 @@ module tb_ltm_top;
     string line;
     string command;
     string name;
+    string anchor_name;
     logic [31:0] first;
     logic [31:0] second;
     logic [31:0] third;
@@ -775,6 +952,67 @@ module tb_ltm_top;
 
         "CHECK_AXI_ERRORS": check_error_count();
 
+        "WAIT_IRQ_LOW": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (irq && cycle - start < 64'(first)) @(posedge clk);
+          if (irq)
+            fail($sformatf("apb.txt:%0d: interrupt still high after %0d cycles", line_number, first
+                 ));
+        end
+
+        "WAIT_TRAFFIC": begin
+          if ($sscanf(line, "%s %d %d %d", command, first, second, third) != 4) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (!traffic_reached(first, second) && cycle - start < 64'(third)) @(posedge clk);
+          if (!traffic_reached(first, second)) begin
+            fail($sformatf(
+                 "apb.txt:%0d: never %0d reads and %0d writes outstanding together (%s)",
+                 line_number,
+                 first,
+                 second,
+                 u_memory.traffic_state()
+                 ));
+          end
+        end
+
+        "STRAY_ARM": begin
+          if ($sscanf(
+                  line, "%s %s %s %d", command, name, anchor_name, first
+              ) != 4 || !(name inside {"R", "B"}) || !(anchor_name inside {"ABORT", "LAST", "NOW"})
+                  || (anchor_name == "NOW" && first == 0)) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          arm_probe(name == "B", anchor_name, first);
+        end
+
+        "STRAY_CHECK": begin
+          if ($sscanf(line, "%s %d", command, first) != 2 || !probe_armed) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          start = cycle;
+          while (!probe.taken && cycle - start < 64'(first)) @(posedge clk);
+          if (!probe.taken) fail($sformatf("stray not taken within %0d cycles", first));
+        end
+
+        "CHECK_PROTO_ERRORS": check_proto_count();
+
+        "STRAY_CLOSE": begin
+          if (!probe_armed) begin
+            fail($sformatf("apb.txt:%0d: no stray probe to close", line_number));
+            continue;
+          end
+          close_probe();
+        end
+
         "MARK": begin
           if ($sscanf(line, "%s %s", command, name) != 2) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
@@ -791,6 +1029,91 @@ module tb_ltm_top;
     end
     $fclose(fd);
     commands_done = 1'b1;
+  endtask
+
+  function automatic bit traffic_reached(int unsigned reads, int unsigned writes);
+    return u_memory.reads.size() >= reads &&
+        u_memory.writes.size() + u_memory.responses.size() >= writes;
+  endfunction
+
+  function automatic void arm_probe(bit on_b, string anchor_name, longint unsigned offset);
+    probe_anchor_e kind;
+    if (probe_armed) fail("stray probe armed twice");
+    if (anchor_name != "NOW" && halt_pending) fail("stray probe armed during a halt");
+    kind = AnchorNow;
+    if (anchor_name == "ABORT") kind = AnchorAbort;
+    if (anchor_name == "LAST") kind = AnchorLast;
+    probe = '{
+        on_b: on_b,
+        anchor_kind: kind,
+        offset: offset,
+        anchored: 1'b0,
+        anchor: 0,
+        placed: 1'b0,
+        rule: -1,
+        id: '0,
+        taken: 1'b0,
+        taken_cycle: 0,
+        abort_seen: 1'b0,
+        halt: kind == AnchorNow ? -1 : halts.size(),
+        irq_rise: 0,
+        proto_checked: 1'b0,
+        proto_counted: 0,
+        proto_sent: 0
+    };
+    probe_armed = 1'b1;
+    probe_label = $sformatf("stray %s at %s + %0d", on_b ? "B" : "R", anchor_name, offset);
+  endfunction
+
+  function automatic string anchor_text(probe_anchor_e kind);
+    case (kind)
+      AnchorAbort: return "abort";
+      AnchorLast: return "last";
+      default: return "now";
+    endcase
+  endfunction
+
+  // The anchor of a LAST probe was foreseen one edge ahead, so it is compared with the last
+  // response that the halt really took.
+  function automatic void close_probe();
+    if (!probe.taken) fail("stray probe closed before its stray was taken");
+    if (probe.anchor_kind == AnchorAbort && !probe.abort_seen) fail("no ABORT write for the probe");
+    if (probe.anchor_kind != AnchorNow) begin
+      if (probe.halt >= halts.size()) fail("stray probe closed before its halt ended");
+      else if (probe.anchor_kind == AnchorLast && halts[probe.halt].last_response != probe.anchor) begin
+        fail($sformatf(
+             "last response of the halt taken in cycle %0d, foreseen in %0d",
+             halts[probe.halt].last_response,
+             probe.anchor
+             ));
+      end
+    end
+    if (!probe.proto_checked) fail("stray probe closed without a PROTO_ERRORS check");
+    probes.push_back(probe);
+    probe_armed = 1'b0;
+    probe_label = "";
+  endfunction
+
+  // PROTO_ERRORS must have gone up by the strays sent since its previous check, so one lost
+  // stray fails only the check that follows it
+  task automatic check_proto_count();
+    logic [APB_DATA_W-1:0] data;
+    int unsigned sent;
+    bit ok;
+    apb_read(APB_ADDR_W'(RegProtoErrors), data, ok);
+    if (!ok) return;
+    sent = u_memory.strays_since_reset - proto_base_strays;
+    if (probe_armed) begin
+      probe.proto_checked = 1'b1;
+      probe.proto_counted = data - proto_base_read;
+      probe.proto_sent    = sent;
+    end
+    if (data - proto_base_read != sent) begin
+      fail($sformatf(
+           "PROTO_ERRORS went from %0d to %0d with %0d strays sent", proto_base_read, data, sent));
+    end
+    proto_base_read   = data;
+    proto_base_strays = u_memory.strays_since_reset;
   endtask
 
   // a stray response must be counted by the block exactly once.
@@ -833,8 +1156,23 @@ module tb_ltm_top;
       $fwrite(fd, "halt_%0d_owed_beats %0d\n", i, halts[i].owed_beats);
       $fwrite(fd, "halt_%0d_late_requests %0d\n", i, halts[i].late_requests);
       $fwrite(fd, "halt_%0d_late_strobes %0d\n", i, halts[i].late_strobes);
+      $fwrite(fd, "halt_%0d_last_response %0d\n", i, halts[i].last_response);
+      $fwrite(fd, "halt_%0d_irq_shared %0d\n", i, halts[i].irq_shared);
+    end
+    foreach (probes[i]) begin
+      $fwrite(fd, "probe_%0d_channel %s\n", i, probes[i].on_b ? "B" : "R");
+      $fwrite(fd, "probe_%0d_anchor %s\n", i, anchor_text(probes[i].anchor_kind));
+      $fwrite(fd, "probe_%0d_offset %0d\n", i, probes[i].offset);
+      $fwrite(fd, "probe_%0d_anchor_cycle %0d\n", i, probes[i].anchor);
+      $fwrite(fd, "probe_%0d_id %0d\n", i, probes[i].id);
+      $fwrite(fd, "probe_%0d_taken %0d\n", i, probes[i].taken_cycle);
+      if (probes[i].halt >= 0) $fwrite(fd, "probe_%0d_halt %0d\n", i, probes[i].halt);
+      $fwrite(fd, "probe_%0d_irq_rise %0d\n", i, probes[i].irq_rise);
+      $fwrite(fd, "probe_%0d_counted %0d\n", i, probes[i].proto_counted);
+      $fwrite(fd, "probe_%0d_sent %0d\n", i, probes[i].proto_sent);
     end
     if (halt_pending) $fwrite(fd, "halt_unfinished %0d\n", halt_now.start);
+    if (probe_armed) $fwrite(fd, "probe_unfinished %0d\n", probes.size());
     foreach (resets[i]) begin
       $fwrite(fd, "reset_%0d_start %0d\n", i, resets[i].start);
       $fwrite(fd, "reset_%0d_reads %0d\n", i, resets[i].reads);
@@ -857,6 +1195,7 @@ module tb_ltm_top;
         fail($sformatf("traffic outstanding at END: %s", u_memory.traffic_state()));
       end
     end
+    if (probe_armed) fail("stray probe armed at END");
     if (halt_pending && halt_now.late_requests + halt_now.late_strobes != 0) begin
       fail($sformatf(
            "unfinished halt let %0d requests and %0d strobed beats through",

@@ -23,6 +23,7 @@ package tcn_ltm_tb_pkg;
   localparam int unsigned CtrlAbort = 32'h2;
   localparam int unsigned StatusDraining = 32'h2000;
   localparam int unsigned IrqAxiError = 32'h2;
+  localparam int unsigned IrqProtocolError = 32'h10;
 
   localparam int unsigned IdValue = 32'h5443_4e4c;
   localparam int unsigned PushMaxWait = 16;
