@@ -4,7 +4,7 @@ Implementation results
 Synthesis size
 --------------
 
-``make synth`` gives 448,849 standard cells after buffering, 60,913 of them
+``make synth`` gives 449,112 standard cells after buffering, 60,913 of them
 flops, 234 clock-gate cells and 201 RAM macros. The flat netlist keeps the
 unit in the names of flops and macros only, so logic cells are counted for
 the whole block. Flops in the table include the clock gates.
@@ -100,7 +100,7 @@ path, inverted on a QN pin. The exceptions are:
   most significant end, or the one word of a memory with element ``e`` at
   bit ``e * W`` upward.
 - A flop left unnamed by synthesis takes the activity of the named flop
-  with the same data, clock and reset nets. Four flops with no such twin
+  with the same data, clock and reset nets. Seven flops with no such twin
   are left to OpenSTA's propagation.
 - State machines recoded one-hot are decoded from the RTL state. The bit
   that resets to 1 is the resting state, which the gaps see exactly, and
@@ -147,13 +147,13 @@ The last run of ``make power`` gave these figures over 68,803 job cycles and
      - Job windows
      - Idle gaps
    * - Dynamic power
-     - 27.83 mW
+     - 27.86 mW
      - 0.118 mW
    * - Sequential
      - 7.24 mW
      - 0.116 mW
    * - Combinational
-     - 7.88 mW
+     - 7.91 mW
      - 0.001 mW
    * - Clock
      - 1.30 mW
@@ -183,7 +183,7 @@ the power left is that of the logic on the free clock:
    * - ``u_ingress`` (fork, job completion, frame list)
      - 0.012 mW
    * - other units (gate hold counters) and glue logic
-     - 0.009 mW
+     - 0.010 mW
    * - ``u_ingress.u_pyramid``
      - 0.000 mW
 
@@ -296,9 +296,9 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - Layout
    * - tcn_ingress_stream
      - tcn_ingress
-     - 2,778
+     - 2,935
      - 0
-     - 231
+     - 340
      - failed
    * - tcn_ingress_pyramid
      - tcn_ingress
@@ -310,43 +310,43 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - tcn_merge
      - 6,782
      - 16
-     - 658
+     - 804
      - passed
    * - tcn_dn_threshold
      - tcn_denoise
      - 10,420
      - 0
-     - 796
+     - 902
      - passed
    * - tcn_merge_weight
      - tcn_merge
      - 30,883
      - 0
-     - 794
+     - 886
      - not run
    * - tcn_dn_filter
      - tcn_denoise
      - 10,058
      - 0
-     - 882
+     - 887
      - not run
    * - tcn_merge_drain
      - tcn_merge
      - 35,993
      - 2
-     - 831
+     - 903
      - not run
    * - tcn_fetch_window
      - tcn_tile_fetch
      - 32,471
      - 36
-     - 850
+     - 900
      - not run
    * - tcn_fetch_sched
      - tcn_tile_fetch
      - 10,413
      - 0
-     - 826
+     - 1,020
      - failed
    * - tcn_me_sched
      - tcn_motion_est
@@ -358,89 +358,89 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - tcn_motion_est
      - 35,545
      - 16
-     - 873
+     - 917
      - not run
    * - tcn_dn_window
      - tcn_denoise
      - 29,819
      - 0
-     - 890
+     - 914
      - not run
    * - tcn_out_rect
      - tcn_out_write
      - 9,622
      - 3
-     - 892
+     - 996
      - passed
    * - tcn_fetch_axi_rd
      - tcn_tile_fetch
-     - 11,635
+     - 11,634
      - 4
-     - 903
-     - passed
+     - 933
+     - failed
    * - tcn_me_search
      - tcn_motion_est
      - 20,710
      - 14
-     - 1,013
+     - 976
      - not run
    * - tcn_job_queue
      - tcn_job_ctrl
      - 51,726
      - 0
-     - 414
+     - 336
      - over the limit, not run
    * - tcn_job_regs
      - tcn_job_ctrl
      - 12,958
      - 0
-     - 90
+     - 231
      - not run
    * - tcn_ingress_defect
      - tcn_ingress
      - 16,282
      - 14
-     - 984
+     - 1,008
      - not run
    * - tcn_out_curve
      - tcn_out_write
      - 8,323
      - 4
-     - 127
+     - 335
      - passed
    * - tcn_ingress_pack
      - tcn_ingress
      - 5,302
      - 3
-     - 1,039
+     - 975
      - passed
    * - tcn_ingress_glue
      - tcn_ingress
      - 773
      - 0
-     - 1,124
+     - 1,078
      - passed
    * - tcn_out_write_glue
      - tcn_out_write
      - 1,865
      - 0
-     - 196
+     - 1,228
      - passed
    * - tcn_merge_stats
      - tcn_merge
      - 4,825
      - 0
-     - 1,154
+     - 1,209
      - passed
    * - tcn_job_validate
      - tcn_job_ctrl
      - 3,742
      - 0
-     - 1,291
+     - 1,269
      - passed
    * - tcn_out_axi_wr
      - tcn_out_write
-     - 10,308
+     - 10,335
      - 3
      - 1,270
      - not run
@@ -448,61 +448,61 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - tcn_merge
      - 19,510
      - 24
-     - 1,360
+     - 1,402
      - not run
    * - tcn_tile_fetch_glue
      - tcn_tile_fetch
      - 2,190
      - 0
-     - 1,540
+     - 1,518
      - passed
    * - tcn_out_stats
      - tcn_out_write
      - 2,329
      - 0
-     - 1,421
+     - 1,238
      - passed
    * - tcn_merge_glue
      - tcn_merge
      - 11,516
      - 0
-     - 1,453
+     - 1,256
      - not run
    * - tcn_merge_pass
      - tcn_merge
      - 1,403
      - 0
-     - 1,660
+     - 1,627
      - passed
    * - tcn_dn_seq
      - tcn_denoise
      - 1,221
      - 0
-     - 1,670
+     - 1,704
      - passed
    * - tcn_denoise_glue
      - tcn_denoise
      - 7,261
      - 0
-     - 1,686
+     - 1,710
      - passed
    * - tcn_dn_store
      - tcn_denoise
      - 11,925
      - 34
-     - 1,721
+     - 1,673
      - not run
    * - tcn_ingress_wr_arb
      - tcn_ingress
      - 475
      - 0
-     - 2,026
+     - 2,004
      - failed
    * - tcn_motion_est_glue
      - tcn_motion_est
      - 1,178
      - 0
-     - 2,096
+     - 2,116
      - passed
    * - tcn_job_ctrl_glue
      - tcn_job_ctrl
@@ -538,18 +538,18 @@ the peak of its largest step.
      - Time (h:mm)
      - Memory (GB)
    * - tcn_ingress_stream
-     - 3,907
+     - 4,122
      - 0
-     - 414
-     - 5.5%
-     - -775.0
-     - -374.6
+     - 438
+     - 5.6%
+     - -827.5
+     - -397.4
      - 12.5
-     - -8.3
+     - 5.9
      - 0
-     - 0.24
-     - 0:35
-     - 5.0
+     - 0.27
+     - 0:26
+     - 6.1
    * - tcn_merge_accum
      - 8,601
      - 16
@@ -642,18 +642,18 @@ the peak of its largest step.
      - 0:27
      - 3.8
    * - tcn_fetch_axi_rd
-     - 12,587
+     - 14,458
      - 4
-     - 2,788
-     - 47.1%
-     - 457.4
-     - 771.9
-     - 27.1
-     - 36.6
+     - 2,925
+     - 49.3%
+     - -283.2
+     - -142.2
+     - 59.6
+     - 11.0
      - 0
-     - 3.46
-     - 1:03
-     - 4.9
+     - 5.18
+     - 0:26
+     - 5.1
    * - tcn_ingress_glue
      - 879
      - 0
@@ -811,22 +811,29 @@ the peak of its largest step.
      - 0:25
      - 4.1
 
-Every part of the table was laid out from the current RTL. Four of them,
-``tcn_ingress_stream``, ``tcn_merge_accum``, ``tcn_fetch_sched`` and
-``tcn_ingress_wr_arb``, were laid out under the port budgets described
-above, with a 20 ps hold margin for the second run of ``tcn_merge_accum``.
-``tcn_merge_accum`` meets setup and hold at both corners. The other three
-fail setup on paths that cross them from an input to an output, which the
-budgets give no time: ``free_slots_i`` to ``req_valid_o`` in
-``tcn_fetch_sched``, ``job_i`` to ``beat_o``, ``frame_o`` and
-``job_last_o`` in ``tcn_ingress_stream``, and the client data to ``dat_o``
-in ``tcn_ingress_wr_arb``. ``tcn_ingress_stream`` also misses reset
-recovery by 622.6 ps at WC and 291.2 ps at BC. ``tcn_fetch_sched`` and
-``tcn_ingress_stream`` miss hold at BC on outputs held for the neighbour's
-130 ps, and a second run of ``tcn_fetch_sched`` with the 20 ps hold margin
-stopped in the clock tree step at the flow's buffer limit, so its row is the
-first run. These four ran two at a time with ``PNR_CORES=2`` beside other
-work. The other 17 rows were laid out under earlier budgets of 780 ps
+Every part of the table was laid out from the current RTL. Five of them,
+``tcn_ingress_stream``, ``tcn_merge_accum``, ``tcn_fetch_sched``,
+``tcn_ingress_wr_arb`` and ``tcn_fetch_axi_rd``, were laid out under the
+port budgets described above, with a 20 ps hold margin for the second run
+of ``tcn_merge_accum``. ``tcn_merge_accum`` meets setup and hold at both
+corners. The other four fail setup on paths that cross them from an input
+to an output, which the budgets give no time: ``free_slots_i`` to
+``req_valid_o`` in ``tcn_fetch_sched``, ``job_i`` to ``beat_o``,
+``frame_push_o`` and ``job_last_o`` in ``tcn_ingress_stream``, the client
+data to ``dat_o`` in ``tcn_ingress_wr_arb``, and ``m_axi_arready_i`` to
+``win_req_ready_o`` in ``tcn_fetch_axi_rd``. The reset figures of the
+report take every path from ``rst_ni``, and in two parts the worst of
+them also crosses the part to an output: ``rst_ni`` to ``job_last_o`` in
+``tcn_ingress_stream`` (-682.8 ps at WC, -311.1 ps at BC) and ``rst_ni``
+to ``m_axi_rready_o`` in ``tcn_fetch_axi_rd`` (-66.6 ps and -32.3 ps).
+Their recovery and removal checks are met. ``tcn_fetch_sched`` misses
+hold at BC on outputs held for the neighbour's 130 ps, and a second run
+with the 20 ps hold margin stopped in the clock tree step at the flow's
+buffer limit, so its row is the first run. ``tcn_merge_accum``,
+``tcn_fetch_sched`` and ``tcn_ingress_wr_arb`` ran two at a time with
+``PNR_CORES=2`` beside other work. ``tcn_fetch_axi_rd`` (``PNR_CORES=4``)
+and ``tcn_ingress_stream`` (``PNR_CORES=2``) ran together beside ``make
+synth``. The other 16 rows were laid out under earlier budgets of 780 ps
 maximum on each side of a port, at the ideal edge of ``clk_i`` for every
 part but the glue parts, and bound no path between parts. The glue parts
 were timed at one of their own flops, except ``tcn_job_ctrl_glue``, which
@@ -911,23 +918,23 @@ at a time beside other work:
      - Result
    * - ``gls_merge``
      - random in flops without a reset
-     - 41 s, 4.9 GB
-     - 8 min 17 s, 1.7 GB
+     - 42 s, 4.9 GB
+     - 7 min 15 s, 1.7 GB
      - passes in 7,675 cycles
    * - ``gls_merge``
      - unknown in every flop
-     - 34 s, 4.8 GB
-     - 7 min 39 s, 1.7 GB
+     - 40 s, 4.8 GB
+     - 6 min 11 s, 1.7 GB
      - passes in 7,674 cycles
    * - ``gls_full``
      - unknown in every flop
-     - 41 s, 4.8 GB
-     - 28 min 19 s, 1.7 GB
+     - 1 min 12 s, 4.8 GB
+     - 17 min 35 s, 1.7 GB
      - passes in 14,534 cycles
    * - ``gls_full``
      - random in flops without a reset
-     - 44 s, 4.9 GB
-     - 28 min 26 s, 1.7 GB
+     - 37 s, 4.9 GB
+     - 17 min 22 s, 1.7 GB
      - passes in 14,535 cycles
 
 ::
@@ -935,6 +942,7 @@ at a time beside other work:
    make gls
    make gls GLS_START=x
    make gls GLS_START=x GLS_CASE=dv/gls/gls_full.json
+   make gls GLS_CASE=dv/gls/gls_full.json
 
 Gate-level simulation found two kinds of fault. A netlist failed both starts
 with wrong and unknown output pixels from a mismatch between the netlist and
@@ -974,4 +982,4 @@ the RAM was clocked with an unknown enable. The read is now enabled only
 while the reader is out of its idle state.
 
 CI does not run ``make gls``, because it needs the netlist of ``make synth``,
-which runs outside CI, and one case takes 8 to 28 minutes.
+which runs outside CI, and one case takes 6 to 18 minutes.

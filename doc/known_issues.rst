@@ -17,15 +17,16 @@ Features not complete
      - ``make pnr`` lays the block out in 36 parts, the submodules of the
        seven units and the own logic of each unit top, because every unit
        is above the 35,000 cells that one run may take on the build
-       machine. 21 parts have been run to the end. Four of them, whose RTL
+       machine. 21 parts have been run to the end. Five of them, whose RTL
        changed, were run under the port budgets now in force (see Timing at
        2.60 ns below): ``tcn_merge_accum`` meets setup and hold at both
-       corners, and ``tcn_fetch_sched``, ``tcn_ingress_stream`` and
-       ``tcn_ingress_wr_arb`` fail setup on paths that cross them from an
-       input to an output. The other 17 were run under earlier budgets of
-       780 ps on each side of a port and meet setup and hold at both
-       corners with no DRC violation, but those budgets add up to 1.4 T
-       across a port, so their figures bound no path between parts. The
+       corners, and ``tcn_fetch_axi_rd``, ``tcn_fetch_sched``,
+       ``tcn_ingress_stream`` and ``tcn_ingress_wr_arb`` fail setup on paths
+       that cross them from an input to an output. The other 16 were run
+       under earlier budgets of 780 ps on each side of a port and meet
+       setup and hold at both corners with no DRC violation, but those
+       budgets add up to 1.4 T across a port, so their figures bound no
+       path between parts. The
        figures are in the Layout section of Implementation results. 15
        parts have not been laid out, among them ``tcn_merge_weight``, and
        ``tcn_job_queue`` (51,726 cells) needs the machine alone. No layout
@@ -52,18 +53,19 @@ Targets missed or not measured
        part to a flop in the next, but give no time to a path that crosses
        a part from an input to an output, and none to the wires between
        parts. Such paths exist: ``free_slots_i`` to ``req_valid_o`` in
-       ``tcn_fetch_sched`` (-362 ps at WC), ``job_i`` to ``beat_o``,
-       ``frame_o`` and ``job_last_o`` in ``tcn_ingress_stream`` (-775 ps at
-       WC), whose reset port also misses recovery by 623 ps with half a
-       period of input delay, and the client data and valid to ``dat_o``
-       and ``dat_valid_o`` in ``tcn_ingress_wr_arb`` (-147 ps at WC). No uniform budget can give such a path time,
-       because a path through one part needs four budgets to add up to two
-       periods. Bounding them needs budgets per port or a timing of the
-       block over the parts' netlists, and neither exists. Both parts also
-       miss hold at the BC corner by 4.6 ps and 8.3 ps on outputs held for
-       the neighbour's minimum input delay. A second run of
-       ``tcn_fetch_sched`` with a 20 ps hold margin stopped in the clock
-       tree step at the flow's buffer limit. The 17 parts laid out under the
+       ``tcn_fetch_sched`` (-362 ps at WC), ``job_i`` and ``rst_ni`` to
+       ``beat_o``, ``frame_push_o`` and ``job_last_o`` in
+       ``tcn_ingress_stream`` (-828 ps at WC), the client data and valid to
+       ``dat_o`` and ``dat_valid_o`` in ``tcn_ingress_wr_arb`` (-147 ps at
+       WC), and ``m_axi_arready_i`` to ``win_req_ready_o`` and ``rst_ni`` to
+       ``m_axi_rready_o`` in ``tcn_fetch_axi_rd`` (-283 ps at WC). No
+       uniform budget can give such a path time, because a path through one
+       part needs four budgets to add up to two periods. Bounding them needs budgets per port or a timing of the
+       block over the parts' netlists, and neither exists.
+       ``tcn_fetch_sched`` also misses hold at the BC corner by 4.6 ps on
+       outputs held for the neighbour's minimum input delay. A second run
+       of it with a 20 ps hold margin stopped in the clock tree step at the
+       flow's buffer limit. The 16 parts laid out under the
        earlier budgets bound no path between parts.
    * - Never more than 4 LSB off a float model
      - Missed at near ties of the weight's rounding. Where an alternate's
@@ -257,17 +259,19 @@ Weaknesses
        release, so no test reaches the state. Its cover point
        ``pyramid_slots_full`` is waived for that reason in ``make
        coverage``. The state has not been proved unreachable.
-   * - Stray response at the flush
-     - Both bus masters clear their protocol-error flag in the flush that
-       ends a halt, and the write master also drops its registered copy of
-       a B there. A stray R beat that arrives in the flush cycle, and a
-       stray B that arrives in the flush cycle or the one before it, are
-       accepted and discarded but not counted in ``PROTO_ERRORS`` and raise
-       no ``PROTOCOL_ERROR``, against the interface specification ("Errors,
-       halt and abort"). This was found by reading ``tcn_fetch_axi_rd`` and
-       ``tcn_out_axi_wr``, after the tone-mapping read master's proof showed
-       the same fault there. The read master's proof leaves the flush cycle
-       out of its stray rule, and no test drives the case.
+   * - Bus-master proof environment
+     - The proofs of ``tcn_fetch_axi_rd`` and ``tcn_out_axi_wr`` keep
+       ``halt_i`` high in the flush cycle, while the job controller lowers
+       the halt in the cycle it raises the flush. The masters' stray and
+       retirement rules in that exact input state are checked by the bound
+       checkers in simulation only.
+   * - Halt sweeps
+     - In an iteration of ``stray_halt_*`` or ``frame_halt_sweep`` whose
+       stray or start of frame is taken before the ``ABORTED`` interrupt,
+       the interrupt it raises cannot be told apart from that of the halt,
+       so the case checks the count and the raised cause but no rise of
+       ``irq_o`` of its own, and it ends the halt at the status read, which
+       checks the drain bound 4 cycles looser.
 
 Tone-mapping engine
 -------------------
@@ -286,17 +290,6 @@ Tone-mapping engine
        halt) and the exactly-once order of plane and output rows have no
        proof yet and are checked only by the concurrent assertions of the
        checkers and the testbench in simulation.
-   * - Stray response at the flush
-     - As in the merge engine, both bus masters clear their protocol-error
-       flag in the flush that ends a halt, and the write master also drops
-       its registered copy of a B there. A stray R beat that arrives in the
-       flush cycle, and a stray B that arrives in the flush cycle or the
-       one before it, are discarded but not counted in ``PROTO_ERRORS``,
-       against the Tacna-LTM interface specification ("Errors, halt and
-       abort"). The read master's proof shows it for R: with the flush
-       cycle included its stray rule fails in three cycles. The write
-       master's case was found by reading ``tcn_ltm_wr``. No test drives
-       either.
    * - Coverage
      - ``make coverage`` measures the merge engine only. The tone-mapping
        engine's line, branch and cover-point figures have not been taken.
@@ -344,6 +337,13 @@ Tone-mapping engine
        The read master's proof harness repeats the slave model of the merge
        engine's read-master harness (eight runs of 6 to 16 lines) instead
        of sharing one harness module.
+   * - Halt sweeps
+     - In an iteration of ``stray_abort_*`` whose stray is taken before the
+       ``ABORTED`` interrupt, the case ends the halt at ``HALT_WAIT`` and
+       does not check the 64-cycle drain bound. Other abort cases check it.
+       That the clock gates are closed when ``stray_abort_idle`` meets the
+       idle block with a stray is inferred from the 5,000 idle cycles before
+       it and is not seen at the ports.
    * - Reconstruction rate
      - Each fine row of a level loses 3 cycles priming the tap window and
        each level waits for three coarse rows before it starts, about 3.5%

@@ -77,14 +77,14 @@ issues:
 
 - Layout and timing after routing: the block is laid out in 36 parts, and
   384 MHz after routing is not shown. 21 parts have been run to the end.
-  Four of them were run under port budgets that add up to one period
+  Five of them were run under port budgets that add up to one period
   across a port: `tcn_merge_accum` meets setup and hold, and
-  `tcn_fetch_sched`, `tcn_ingress_stream` and `tcn_ingress_wr_arb` fail
-  setup by up to 775 ps on paths that cross a part from an input to an
-  output, which such budgets give no time. The other 17 meet setup and
-  hold under earlier budgets that add up to 1.4 periods, so their figures
-  bound no path between parts. 15 parts have not been laid out, and no
-  layout of the whole block as one exists.
+  `tcn_fetch_axi_rd`, `tcn_fetch_sched`, `tcn_ingress_stream` and
+  `tcn_ingress_wr_arb` fail setup by up to 828 ps on paths that cross a
+  part from an input to an output, which such budgets give no time. The
+  other 16 meet setup and hold under earlier budgets that add up to 1.4
+  periods, so their figures bound no path between parts. 15 parts have not
+  been laid out, and no layout of the whole block as one exists.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.142 of the ideal bytes against at
   most 1.12.
@@ -193,12 +193,12 @@ bytes per pixel, and the output and statistics written once.
 | RTL branches covered | >= 90% | 98.1% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 31 rows: 26 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 89.8 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 4 parts run meets it and 3 fail setup by up to 775 ps on paths through a part; 17 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 231.3 ps | `make synth` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 5 parts run meets it and 4 fail setup by up to 828 ps on paths through a part; 16 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
 | Idle gap over active dynamic power | <= 10% | 0.42% | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 27.83 mW (0.118 mW in the gap) | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 2.45 uJ (1.24 uJ dynamic) | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 27.86 mW (0.118 mW in the gap) | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 2.45 uJ (1.25 uJ dynamic) | `make power` |
 | Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.48 mJ (1.26 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
