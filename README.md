@@ -152,11 +152,10 @@ testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
 module. Its last run on a clean clone of this code, with both blocks on
-eight cores, took 17 minutes and ended with 141 passed, 0 failed, and all 61
-mutants killed, proved or waived. A later change only fixed the pattern that
-prints the mutants' total line. The last run pinned to two cores with
-`taskset -c 0,1` took 47 minutes, on the code before the tone-mapping proofs
-and the mutant proof from reset were added.
+eight cores, took 15 minutes and ended with 148 passed, 0 failed, and all 61
+mutants killed, proved or waived. The last run pinned to two cores with
+`taskset -c 0,1` took 37 minutes, on the code before the stray and
+start-of-frame sweeps were added.
 
 ## Measured results
 
