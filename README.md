@@ -153,9 +153,8 @@ summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
 module. Its last run on a clean clone of this code, with both blocks on
 eight cores, took 15 minutes and ended with 148 passed, 0 failed, and all 61
-mutants killed, proved or waived. The last run pinned to two cores with
-`taskset -c 0,1` took 37 minutes, on the code before the stray and
-start-of-frame sweeps were added.
+mutants killed, proved or waived. The same run pinned to two cores with
+`taskset -c 0,1` took 39 minutes with the same result.
 
 ## Measured results
 
