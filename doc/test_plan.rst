@@ -60,7 +60,10 @@ RTL.
        reaches every tap count from 1 to 25. The include threshold is
        compared with ``16 * d * d < H * var`` at the squares and on random
        values, and filtered jobs in all four Bayer phases are compared with
-       the loop.
+       the loop. On the levels of ``align_g2_fallback`` the hole tiles must
+       keep the scene's motion, and must lose it when the G2 fallback is
+       replaced by (0, 0), by the vector of another alternate, by that of
+       a neighbour other than the rule's, or by random vectors.
    * - ``unit/motion_est``
      - Vectors against a behavioural estimator for jobs of 2 to 4 frames and
        odd sizes, global and local shifts, a shift beyond the G1 limit that
@@ -254,6 +257,13 @@ every byte written with the model's memory image.
      - A lamp at the ceiling beside textured tiles. The candidates that
        overlap it must not win, and the tiles beside it are named in the
        check.
+   * - ``align_g2_fallback``
+     - Two G2 blocks at the ceiling except for a textured hole in one tile,
+       one with a block to its left and one first in its row, in three
+       alternates that each move on their own. Every candidate of both
+       blocks is rejected, so the hole's tile is searched around the G2
+       fallback vector, and the tile before it moves 4 pixels further. The
+       six hole tiles must get the motion of their region.
    * - ``align_flat_margin``
      - Noisy flat tiles with ``MARGIN`` set, and the AXI bytes.
    * - ``align_burst8``

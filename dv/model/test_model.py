@@ -13,6 +13,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_case  # noqa: E402
+import tcn_align  # noqa: E402
 import tcn_denoise  # noqa: E402
 import tcn_model as model  # noqa: E402
 from tcn_float import (PENALTY_BOUND, beyond_ties, error_figures, float_merge,  # noqa: E402
@@ -770,6 +771,103 @@ def test_large_job_speed():
     lines = sum(1 for _ in memory.runs())
     elapsed = time.time() - start
     assert lines > 0 and elapsed < 60, f"{elapsed:.1f} s"
+
+
+# estimator
+
+# runs the estimator with replace(slot, final, a, b) in place of the G2 fallback rule. The G2
+# call of resolve is told from the G3 one by its three seeds' candidates per block.
+def estimate_with_g2_fallback(desc, levels, replace):
+    resolve, rule = tcn_align.resolve, tcn_align.fallback
+    g2_candidates = 3 * len(tcn_align.FINE_OFFSETS)
+    slots = iter(range(desc.frames))
+
+    def patched(costs, grid_rows, grid_cols):
+        if costs.sad.shape[1] != g2_candidates:
+            return resolve(costs, grid_rows, grid_cols)
+        slot = next(slots)
+        tcn_align.fallback = lambda final, a, b: replace(slot, final, a, b)
+        try:
+            return resolve(costs, grid_rows, grid_cols)
+        finally:
+            tcn_align.fallback = rule
+
+    tcn_align.resolve = patched
+    try:
+        return tcn_align.estimate(desc, levels)
+    finally:
+        tcn_align.resolve = resolve
+
+
+def test_g2_fallback_decides_case_vectors():
+    spec = json.loads((CASES / "align_g2_fallback.json").read_text())
+    job = gen_case.Job(0, spec["jobs"][0], spec["seed"])
+    desc = job.desc
+    stored = [model.store_values(desc, f, job.raw[f]) for f in range(desc.frames)]
+    levels = [model.pyramid(desc, f, stored[f]) for f in range(desc.frames)]
+    alternates = [f for f in range(desc.frames) if f != desc.ref_index]
+    targets = [(slot, k, j, (dx, dy)) for slot, k, j, dx, dy in
+               spec["checks"]["vectors"]["expected"]]
+    rule = tcn_align.fallback
+
+    # unchanged run, noting the G2 blocks that take the fallback
+    taken = set()
+
+    def record(slot, final, a, b):
+        taken.add((slot, a, b))
+        return rule(final, a, b)
+
+    vectors = estimate_with_g2_fallback(desc, levels, record)
+    assert (vectors == tcn_align.estimate(desc, levels)).all()
+
+    # each target tile's G2 block falls back, its G1 search is accepted around that vector,
+    # and its own G1 fallback would give another vector
+    ref = [np.asarray(level, dtype=np.int64) for level in levels[desc.ref_index]]
+    grids = []
+    for f in alternates:
+        alt = [np.asarray(level, dtype=np.int64) for level in levels[f]]
+        grids.append(tcn_align.coarse_levels(ref, alt, desc.ceiling)[1])
+    sources = set()
+    for slot, k, j, expected in targets:
+        f, a, b = alternates[slot], k >> 1, j >> 1
+        assert (slot, a, b) in taken, (slot, k, j)
+        assert tuple(vectors[f, k, j]) == expected, (slot, k, j, vectors[f, k, j])
+        alt1 = np.asarray(levels[f][0], dtype=np.int64)
+        costs = tcn_align.block_costs(ref[0], alt1, np.array([16 * k]), np.array([16 * j]), 16,
+                                      4 * grids[slot][a, b][None, :], tcn_align.FINE_OFFSETS,
+                                      desc.ceiling, tcn_align.G1_LIMIT)
+        assert costs.accepted.any(), (slot, k, j)
+        assert tuple(rule(vectors[f], k, j)) != expected, (slot, k, j)
+        sources.add("left" if b > 0 else "above")
+    assert sources == {"left", "above"}
+
+    # a wrong G2 fallback must move every target tile off the scene's motion
+    def zero(slot, final, a, b):
+        return np.zeros(2, dtype=np.int64)
+
+    def other_alternate(slot, final, a, b):
+        return rule(grids[slot - 1], a, b)
+
+    def wrong_neighbour(slot, final, a, b):
+        if a == 0:
+            return rule(final, a, b)
+        return final[a - 1, b] if b > 0 else final[a - 1, -1]
+
+    rng = np.random.default_rng(5)
+
+    def random_vector(slot, final, a, b):
+        right = rule(final, a, b)
+        while True:
+            vector = rng.integers(-16, 17, 2)
+            if (vector != right).any():
+                return vector
+
+    replacements = [zero, other_alternate, wrong_neighbour] + [random_vector] * 6
+    for replace in replacements:
+        changed = estimate_with_g2_fallback(desc, levels, replace)
+        for slot, k, j, expected in targets:
+            found = tuple(changed[alternates[slot], k, j])
+            assert found != expected, (replace.__name__, slot, k, j)
 
 
 # denoiser
