@@ -91,7 +91,9 @@ covers it. Where a row's test does not reach the whole case, the row says so.
      - ``align_bracket_clip`` compares the vectors of the textured tiles
        and of the four highlight tiles with the scene motion. One highlight
        tile of the shortest frame is 2 pixels off, so the case fails (see
-       the Known issues document).
+       the Known issues document). ``align_g2_fallback`` makes two G2
+       blocks reject every candidate and names the tiles whose vectors
+       their neighbour's vector decides.
    * - 8
      - The 2-pixel halo makes a 48-byte row cost four beats, so whole-window
        reuse reaches 1.21 to 1.24 of the ideal byte count.
