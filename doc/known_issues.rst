@@ -199,6 +199,30 @@ Weaknesses
        of reach. Over the aligned cases with scene seeds 1 to 6 the
        reference model gets 56 of 20,784 compared tiles wrong, for example
        on a 320 x 256 frame moving 124 pixels, where G3 is one block.
+   * - Estimator rules without a deciding case
+     - The reference model was run over every aligned case with one
+       estimator rule changed at a time, and one-line faults in the vector
+       store and its reads were run against the estimator cases. The rules
+       below decide no tile vector in any case, so a fault in them passes
+       every test. Neither script is kept in the repository.
+
+       * The fallback at G3, because no G3 block rejects every candidate.
+         Faults that read the left block's or the row above's G3 vector from
+         the wrong block, or give the first block a vector other than
+         (0, 0), pass. Scenes with a G3 block at the ceiling except for a
+         textured hole in its far half show each of them.
+       * The G2 fallback of the first block of the frame.
+       * The quarter rule's threshold. Rejecting at ``4 n <= P``, or only at
+         ``n = 0``, changes no vector, in ``align_g2_fallback`` too.
+       * The half of the G3 block that chooses ``s2``.
+       * The ceiling test at G3, the comparison by ``SAD`` times ``n`` at G3
+         and the raster order inside a ring.
+       * The strict comparison of the hysteresis and its clause on a
+         rejected ``Lv``.
+
+       The skip of a repeated seed cannot change a vector. A fault that
+       searches ``s2`` again when it repeats one earlier seed costs rate
+       only (2.482 instead of 2.526 pixels per cycle in ``align_rate``).
    * - Flat tiles
      - The left tile's vector is kept only while it lies in the window
        around the new prediction, and the prediction changes every two
