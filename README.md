@@ -99,6 +99,9 @@ issues:
   one Q0.8 step of that weight from the float model, a step that grows with
   the frame's gain. One pixel of `throughput` is 4.069 LSB off and one of
   the 1:4:16 bracket `accuracy_bracket16` 36.224 LSB, against at most 4.
+- Estimator tests: no case makes the G3 fallback, the quarter rule's
+  threshold and a few other estimator rules decide a tile vector, so a
+  fault in them passes every test.
 
 No known issue is a data corruption, a hang or a lost interrupt.
 
@@ -152,9 +155,9 @@ testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
 module. Its last run on a clean clone of this code, with both blocks on
-eight cores, took 15 minutes and ended with 148 passed, 0 failed, and all 61
+eight cores, took 13 minutes and ended with 149 passed, 0 failed, and all 62
 mutants killed, proved or waived. The same run pinned to two cores with
-`taskset -c 0,1` took 39 minutes with the same result.
+`taskset -c 0,1` took 37 minutes with the same result.
 
 ## Measured results
 
@@ -190,7 +193,7 @@ bytes per pixel, and the output and statistics written once.
 | RTL lines covered | >= 90% | 97.7% | `make coverage` |
 | RTL branches covered | >= 90% | 98.1% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
-| Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 31 rows: 26 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 32 rows, 31 drawn and 1 found outside the draws: 27 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 231.3 ps | `make synth` |
 | Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 5 parts run meets it and 4 fail setup by up to 828 ps on paths through a part; 16 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
