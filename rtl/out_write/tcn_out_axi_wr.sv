@@ -251,8 +251,8 @@ module tcn_out_axi_wr
   logic [           1:0] b_resp_q;
   logic [AXI_ADDR_W-1:0] b_addr;
 
-  // ready follows reset directly, so it is high in the first cycle out of reset
-  assign m_axi_bready_o = rst_ni;
+  // every response is taken at once, and the block top holds the ready low in reset
+  assign m_axi_bready_o = 1'b1;
 
   // a response is matched against the ids whose AW handshake is already done, so a
   // stray response in the cycle of an AW handshake is not taken for that burst

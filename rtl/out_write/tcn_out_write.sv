@@ -2,10 +2,7 @@ module tcn_out_write
   import tcn_pkg::*;
 (
     input logic clk_i,
-    // reset also drives bready, which must be high in the first cycle out of reset
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     // job control
     input  logic                           jc_mg_start_i,
@@ -274,8 +271,19 @@ module tcn_out_write
   logic        [      TAG_W-1:0] grant_tag;
   tcn_client_e                   grant_client;
 
-  // in a halt no buffer space is needed, because granted bursts are dropped
-  assign grant_open        = !busy_q && (writer_ready || jc_all_halt_i);
+  // In a halt no buffer space is needed, because granted bursts are dropped. The halt is
+  // taken from a flop here, so that the ready to the ingress depends on no input.
+  logic                          halt_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else begin
+      halt_q <= jc_all_halt_i;
+    end
+  end
+
+  assign grant_open        = !busy_q && (writer_ready || halt_q);
   assign grant_ingress     = grant_open && in_ow_req_valid_i;
   assign grant_output      = grant_open && !in_ow_req_valid_i && rect_req_valid;
   assign grant_stats       = grant_open && !in_ow_req_valid_i && !rect_req_valid && stats_req_valid;

@@ -93,6 +93,11 @@ module tcn_hdr_top
   logic [1:0][CURVE_OUT_W-1:0] jc_ow_curve_data;
   logic [1:0][CURVE_OUT_W-1:0] ow_jc_curve_data;
 
+  // ready ports before the reset gate
+  logic                    in_axis_tready;
+  logic                    tf_axi_rready;
+  logic                    ow_axi_bready;
+
   // ingress writes
   logic                    in_ow_req_valid;
   logic                    ow_in_req_ready;
@@ -189,11 +194,16 @@ module tcn_hdr_top
     .ow_jc_curve_data_i   (ow_jc_curve_data)
   );
 
+  // ready ports, low in reset and high from the first cycle after it
+  assign s_axis_tready_o = rst_ni && in_axis_tready;
+  assign m_axi_rready_o  = rst_ni && tf_axi_rready;
+  assign m_axi_bready_o  = rst_ni && ow_axi_bready;
+
   tcn_ingress u_ingress (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .s_axis_tvalid_i    (s_axis_tvalid_i),
-    .s_axis_tready_o    (s_axis_tready_o),
+    .s_axis_tready_o    (in_axis_tready),
     .s_axis_tdata_i     (s_axis_tdata_i),
     .s_axis_tuser_i     (s_axis_tuser_i),
     .s_axis_tlast_i     (s_axis_tlast_i),
@@ -274,7 +284,7 @@ module tcn_hdr_top
     .m_axi_rresp_i        (m_axi_rresp_i),
     .m_axi_rlast_i        (m_axi_rlast_i),
     .m_axi_rvalid_i       (m_axi_rvalid_i),
-    .m_axi_rready_o       (m_axi_rready_o)
+    .m_axi_rready_o       (tf_axi_rready)
   );
 
   tcn_merge u_merge (
@@ -373,7 +383,7 @@ module tcn_hdr_top
     .m_axi_bid_i         (m_axi_bid_i),
     .m_axi_bresp_i       (m_axi_bresp_i),
     .m_axi_bvalid_i      (m_axi_bvalid_i),
-    .m_axi_bready_o      (m_axi_bready_o)
+    .m_axi_bready_o      (ow_axi_bready)
   );
 
 endmodule
