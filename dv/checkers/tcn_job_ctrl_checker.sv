@@ -27,9 +27,12 @@ module tcn_job_ctrl_checker
     input logic [QUEUE_DEPTH-1:0] entry_ingest_done,
     input logic [            8:0] irq_status,
     input logic [            8:0] irq_enable,
+    input logic                   push_result_valid,
+    input logic [            3:0] push_result_code,
+    input logic                   push_accept,
 
-    input logic                        jc_ow_curve_write_o,
-    input logic                        jc_ow_curve_bank_o,
+    input logic                        curve_write,
+    input logic                        curve_bank,
     input logic      [QUEUE_DEPTH-1:0] entry_valid,
     input tcn_desc_t [QUEUE_DEPTH-1:0] entry_desc
 );
@@ -85,6 +88,15 @@ module tcn_job_ctrl_checker
       queue_count
   ) == 3'd0) |-> (queue_count != 3'd7))
   else $error("queue count underflow");
+
+  // the registers answer a push as the queue decides it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_accept == (push_result_valid && (push_result_code == '0)))
+  else $error("push answered with code %0d against the queue's decision", push_result_code);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_result_valid && (queue_count == 3'(QUEUE_DEPTH)) |-> push_result_code == 4'd1)
+  else $error("push into a full queue answered with code %0d", push_result_code);
 
   // shadow sets
   assert property (@(posedge clk_i) disable iff (!rst_ni) !jc_in_start_o |-> $stable(jc_in_job_o))
@@ -163,44 +175,48 @@ module tcn_job_ctrl_checker
   // curve banks
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_curve_entry
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        jc_ow_curve_write_o && entry_valid[i] && entry_desc[i].en.curve
-        |-> jc_ow_curve_bank_o != entry_desc[i].en.curve_bank)
-    else $error("curve bank %0d written while queue entry %0d uses it", jc_ow_curve_bank_o, i);
+        curve_write && entry_valid[i] && entry_desc[i].en.curve
+        |-> curve_bank != entry_desc[i].en.curve_bank)
+    else $error("curve bank %0d written while queue entry %0d uses it", curve_bank, i);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      jc_ow_curve_write_o && merge_running_q && jc_mg_job_o.desc.en.curve
-      |-> jc_ow_curve_bank_o != jc_mg_job_o.desc.en.curve_bank)
-  else $error("curve bank %0d written during the merge that reads it", jc_ow_curve_bank_o);
+      curve_write && merge_running_q && jc_mg_job_o.desc.en.curve
+      |-> curve_bank != jc_mg_job_o.desc.en.curve_bank)
+  else $error("curve bank %0d written during the merge that reads it", curve_bank);
 
 endmodule
 
-bind tcn_job_ctrl tcn_job_ctrl_checker u_checker (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .s_apb_psel_i       (s_apb_psel_i),
-    .s_apb_penable_i    (s_apb_penable_i),
-    .s_apb_pready_o     (s_apb_pready_o),
-    .s_apb_pslverr_o    (s_apb_pslverr_o),
-    .irq_o              (irq_o),
-    .jc_in_start_o      (jc_in_start_o),
-    .jc_in_job_o        (jc_in_job_o),
-    .in_jc_ready_i      (in_jc_ready_i),
-    .jc_mg_start_o      (jc_mg_start_o),
-    .jc_mg_job_o        (jc_mg_job_o),
-    .ow_jc_done_i       (ow_jc_done_i),
-    .jc_all_halt_o      (jc_all_halt_o),
-    .jc_all_flush_o     (jc_all_flush_o),
-    .in_jc_idle_i       (in_jc_idle_i),
-    .ow_jc_idle_i       (ow_jc_idle_i),
-    .tf_jc_idle_i       (tf_jc_idle_i),
-    .me_jc_idle_i       (me_jc_idle_i),
-    .queue_count        (queue_count),
-    .entry_ingest_done  (u_queue.ingest_done_q),
-    .irq_status         (u_regs.irq_status_q),
-    .irq_enable         (u_regs.irq_enable_q),
-    .jc_ow_curve_write_o(jc_ow_curve_write_o),
-    .jc_ow_curve_bank_o (jc_ow_curve_bank_o),
-    .entry_valid        (u_queue.valid_q),
-    .entry_desc         (u_queue.entry_desc)
+// bound in the block top, which decodes the curve bank writes
+bind tcn_hdr_top tcn_job_ctrl_checker u_job_ctrl_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .s_apb_psel_i     (s_apb_psel_i),
+    .s_apb_penable_i  (s_apb_penable_i),
+    .s_apb_pready_o   (s_apb_pready_o),
+    .s_apb_pslverr_o  (s_apb_pslverr_o),
+    .irq_o            (irq_o),
+    .jc_in_start_o    (jc_in_start),
+    .jc_in_job_o      (jc_in_job),
+    .in_jc_ready_i    (in_jc_ready),
+    .jc_mg_start_o    (jc_mg_start),
+    .jc_mg_job_o      (jc_mg_job),
+    .ow_jc_done_i     (ow_jc_done),
+    .jc_all_halt_o    (jc_all_halt),
+    .jc_all_flush_o   (jc_all_flush),
+    .in_jc_idle_i     (in_jc_idle),
+    .ow_jc_idle_i     (ow_jc_idle),
+    .tf_jc_idle_i     (tf_jc_idle),
+    .me_jc_idle_i     (me_jc_idle),
+    .queue_count      (u_job_ctrl.queue_count),
+    .entry_ingest_done(u_job_ctrl.u_queue.ingest_done_q),
+    .irq_status       (u_job_ctrl.u_regs.irq_status_q),
+    .irq_enable       (u_job_ctrl.u_regs.irq_enable_q),
+    .push_result_valid(u_job_ctrl.u_regs.push_result_valid),
+    .push_result_code (u_job_ctrl.u_regs.push_result_code),
+    .push_accept      (u_job_ctrl.u_queue.push_accept),
+    .curve_write      (jc_ow_curve_write),
+    .curve_bank       (jc_ow_curve_bank),
+    .entry_valid      (u_job_ctrl.u_queue.valid_q),
+    .entry_desc       (u_job_ctrl.u_queue.entry_desc)
 );

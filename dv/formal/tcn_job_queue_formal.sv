@@ -50,8 +50,6 @@ module tcn_job_queue_formal
   end
 
   // design under test
-  logic                                     push_result_valid;
-  logic     [            3:0]               push_result_code;
   logic                                     axi_error_pending;
   logic                                     aborted_pending;
   logic                                     jc_in_start;
@@ -83,8 +81,6 @@ module tcn_job_queue_formal
       .check_code_i             (check_code_i),
       .staging_i                (staging),
       .layout_i                 (layout),
-      .push_result_valid_o      (push_result_valid),
-      .push_result_code_o       (push_result_code),
       .abort_request_i          (abort_request_i),
       .read_error_valid_i       (read_error_valid_i),
       .write_error_valid_i      (write_error_valid_i),
@@ -125,31 +121,34 @@ module tcn_job_queue_formal
       .curve_busy_o             (curve_busy)
   );
 
-  // interrupt causes as the register block keeps them
+  // interrupt causes as the register block keeps them, which reports a cause as pending from
+  // its flop, after this cycle's clear and before this cycle's raise
   logic axi_error_cause_q;
   logic aborted_cause_q;
 
-  assign axi_error_pending = (axi_error_cause_q && !cause_clear_i) || (halt_done && halt_error);
-  assign aborted_pending   = (aborted_cause_q && !cause_clear_i) || (halt_done && !halt_error);
+  assign axi_error_pending = axi_error_cause_q && !cause_clear_i;
+  assign aborted_pending   = aborted_cause_q && !cause_clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       axi_error_cause_q <= 1'b0;
       aborted_cause_q   <= 1'b0;
     end else begin
-      axi_error_cause_q <= axi_error_pending;
-      aborted_cause_q   <= aborted_pending;
+      axi_error_cause_q <= axi_error_pending || (halt_done && halt_error);
+      aborted_cause_q   <= aborted_pending || (halt_done && !halt_error);
     end
   end
 
   // reference queue
   logic                   halt_begin;
   logic                   push_accepted;
+  logic                   done_expected_q;
+  logic [   JOB_ID_W-1:0] done_id_expected_q;
   logic [            2:0] count_q;
   logic [      TAG_W-1:0] push_tag_q;
   logic [      TAG_W-1:0] ingest_tag_q;
   logic [      TAG_W-1:0] merge_tag_q;
-  logic [            3:0] pushed_id_q       [QUEUE_DEPTH];
+  logic [            3:0] pushed_id_q        [QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] ingesting_q;
   logic [QUEUE_DEPTH-1:0] last_seen_q;
   logic [QUEUE_DEPTH-1:0] written_seen_q;
@@ -159,8 +158,10 @@ module tcn_job_queue_formal
   logic [      TAG_W-1:0] stage_tag_q;
   logic                   merging_q;
 
-  assign halt_begin    = !halted && (abort_request_i || read_error_valid_i || write_error_valid_i);
-  assign push_accepted = push_result_valid && (push_result_code == 4'd0);
+  // the push decision, which the register block answers on the bus
+  assign halt_begin = !halted && (abort_request_i || read_error_valid_i || write_error_valid_i);
+  assign push_accepted = check_done_i && (check_code_i == 4'd0) && (count_q != QueueFull)
+                         && !halted && !halt_begin;
 
   // an ingest is complete once its writes are handed over and none is pending
   always_comb begin
@@ -195,7 +196,7 @@ module tcn_job_queue_formal
       stage_busy_q      <= 1'b0;
       merging_q         <= 1'b0;
     end else begin
-      count_q <= count_q + 3'(push_accepted) - 3'(job_done);
+      count_q <= count_q + 3'(push_accepted) - 3'(ow_jc_done_i);
       if (push_accepted) begin
         pushed_id_q[push_tag_q] <= job_id_i;
         push_tag_q              <= push_tag_q + 1'b1;
@@ -219,12 +220,23 @@ module tcn_job_queue_formal
       end else if (ow_jc_done_i) begin
         merging_q <= 1'b0;
       end
-      if (job_done) begin
+      if (ow_jc_done_i) begin
         ingesting_q[jc_mg_job.tag]       <= 1'b0;
         last_seen_q[jc_mg_job.tag]       <= 1'b0;
         written_seen_q[jc_mg_job.tag]    <= 1'b0;
         ingest_complete_q[jc_mg_job.tag] <= 1'b0;
       end
+    end
+  end
+
+  // completions are reported in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_expected_q    <= 1'b0;
+      done_id_expected_q <= '0;
+    end else begin
+      done_expected_q    <= ow_jc_done_i;
+      done_id_expected_q <= jc_mg_job.desc.job_id;
     end
   end
 
@@ -276,14 +288,14 @@ module tcn_job_queue_formal
       // occupancy matches the reference and stays within the depth
       assert (queue_count == count_q);
       assert (count_q <= QueueFull);
-      if (push_accepted) begin
-        assert (count_q != QueueFull);
-      end
-      if (job_done) begin
+      if (ow_jc_done_i) begin
         assert (count_q != 3'd0);
       end
-      if (push_result_valid && count_q == QueueFull) begin
-        assert (push_result_code == 4'd1);
+
+      // each completion is reported once, with the id of the job that merged
+      assert (job_done == done_expected_q);
+      if (job_done) begin
+        assert (job_done_id == done_id_expected_q);
       end
 
       // shadow sets move only with their start pulse

@@ -11,7 +11,8 @@ module tcn_job_ctrl
     input  logic [APB_DATA_W-1:0] s_apb_pwdata_i,
     input  logic [           3:0] s_apb_pstrb_i,
     input  logic [           2:0] s_apb_pprot_i,
-    output logic [APB_DATA_W-1:0] s_apb_prdata_o,
+    output logic [APB_DATA_W-1:0] jc_apb_prdata_o,
+    output logic                  jc_apb_curve_read_o,
     output logic                  s_apb_pready_o,
     output logic                  s_apb_pslverr_o,
     output logic                  irq_o,
@@ -42,14 +43,7 @@ module tcn_job_ctrl
     input logic         tf_jc_proto_err_i,
     input logic         ow_jc_err_valid_i,
     input tcn_axi_err_t ow_jc_err_i,
-    input logic         ow_jc_proto_err_i,
-
-    output logic                        jc_ow_curve_write_o,
-    output logic                        jc_ow_curve_read_o,
-    output logic                        jc_ow_curve_bank_o,
-    output logic [7:0]                  jc_ow_curve_word_o,
-    output logic [1:0][CURVE_OUT_W-1:0] jc_ow_curve_data_o,
-    input  logic [1:0][CURVE_OUT_W-1:0] ow_jc_curve_data_i
+    input logic         ow_jc_proto_err_i
 );
 
   localparam int unsigned IrqW = 9;
@@ -61,8 +55,6 @@ module tcn_job_ctrl
   logic                                        push_request;
   logic                                        check_done;
   logic        [            3:0]               check_code;
-  logic                                        push_result_valid;
-  logic        [            3:0]               push_result_code;
   logic                                        abort_request;
 
   logic        [            2:0]               queue_count;
@@ -78,7 +70,7 @@ module tcn_job_ctrl
   logic        [   JOB_ID_W-1:0]               ingest_done_id;
   logic                                        halt_done;
   logic                                        halt_error;
-  logic        [       IrqW-1:0]               irq_status_next;
+  logic        [       IrqW-1:0]               irq_pending;
   logic        [QUEUE_DEPTH-1:0][JOB_ID_W-1:0] entry_job_id;
   logic        [            1:0]               curve_busy;
 
@@ -99,14 +91,15 @@ module tcn_job_ctrl
       .s_apb_paddr_i            (s_apb_paddr_i),
       .s_apb_pwdata_i           (s_apb_pwdata_i),
       .s_apb_pstrb_i            (s_apb_pstrb_i),
-      .s_apb_prdata_o           (s_apb_prdata_o),
+      .s_apb_prdata_o           (jc_apb_prdata_o),
+      .s_apb_curve_read_o       (jc_apb_curve_read_o),
       .s_apb_pready_o           (s_apb_pready_o),
       .s_apb_pslverr_o          (s_apb_pslverr_o),
       .irq_o                    (irq_o),
       .staging_o                (staging),
       .push_request_o           (push_request),
-      .push_result_valid_i      (push_result_valid),
-      .push_result_code_i       (push_result_code),
+      .check_done_i             (check_done),
+      .check_code_i             (check_code),
       .abort_request_o          (abort_request),
       .queue_count_i            (queue_count),
       .ingest_busy_i            (ingest_busy),
@@ -121,7 +114,7 @@ module tcn_job_ctrl
       .ingest_done_id_i         (ingest_done_id),
       .halt_done_i              (halt_done),
       .halt_error_i             (halt_error),
-      .irq_status_next_o        (irq_status_next),
+      .irq_pending_o            (irq_pending),
       .in_events_i              (in_jc_events_i),
       .read_error_valid_i       (tf_jc_err_valid_i),
       .read_error_i             (tf_jc_err_i),
@@ -131,13 +124,7 @@ module tcn_job_ctrl
       .write_error_job_id_i     (entry_job_id[ow_jc_err_i.tag]),
       .read_proto_error_i       (tf_jc_proto_err_i),
       .write_proto_error_i      (ow_jc_proto_err_i),
-      .curve_busy_i             (curve_busy),
-      .curve_write_o            (jc_ow_curve_write_o),
-      .curve_read_o             (jc_ow_curve_read_o),
-      .curve_bank_o             (jc_ow_curve_bank_o),
-      .curve_word_o             (jc_ow_curve_word_o),
-      .curve_data_o             (jc_ow_curve_data_o),
-      .curve_data_i             (ow_jc_curve_data_i)
+      .curve_busy_i             (curve_busy)
   );
 
   tcn_job_validate u_validate (
@@ -157,13 +144,11 @@ module tcn_job_ctrl
       .check_code_i             (check_code),
       .staging_i                (staging),
       .layout_i                 (layout),
-      .push_result_valid_o      (push_result_valid),
-      .push_result_code_o       (push_result_code),
       .abort_request_i          (abort_request),
       .read_error_valid_i       (tf_jc_err_valid_i),
       .write_error_valid_i      (ow_jc_err_valid_i),
-      .axi_error_pending_i      (irq_status_next[IrqAxiError]),
-      .aborted_pending_i        (irq_status_next[IrqAborted]),
+      .axi_error_pending_i      (irq_pending[IrqAxiError]),
+      .aborted_pending_i        (irq_pending[IrqAborted]),
       .jc_in_start_o            (jc_in_start_o),
       .jc_in_job_o              (jc_in_job_o),
       .in_jc_ready_i            (in_jc_ready_i),

@@ -5,12 +5,10 @@ module tcn_job_queue
     input logic rst_ni,
 
     // push
-    input  logic              check_done_i,
-    input  logic        [3:0] check_code_i,
-    input  tcn_desc_t         staging_i,
-    input  tcn_layout_t       layout_i,
-    output logic              push_result_valid_o,
-    output logic        [3:0] push_result_code_o,
+    input logic              check_done_i,
+    input logic        [3:0] check_code_i,
+    input tcn_desc_t         staging_i,
+    input tcn_layout_t       layout_i,
 
     // halt causes
     input logic abort_request_i,
@@ -101,6 +99,7 @@ module tcn_job_queue
   logic        [            1:0] halt_age_q;
 
   logic                          halt_start;
+  logic        [            3:0] push_code;
   logic                          push_accept;
   logic                          ingest_start;
   logic                          ingest_complete;
@@ -110,18 +109,17 @@ module tcn_job_queue
   logic                          units_idle;
   logic                          cause_pending;
 
-  // push decision
+  // push decision, which the registers repeat for the APB response
   always_comb begin
-    push_result_code_o = check_code_i;
+    push_code = check_code_i;
     if (count_q == QueueFull) begin
-      push_result_code_o = CodeQueueFull;
+      push_code = CodeQueueFull;
     end else if (halted_q || halt_start) begin
-      push_result_code_o = CodeHalted;
+      push_code = CodeHalted;
     end
   end
 
-  assign push_result_valid_o = check_done_i;
-  assign push_accept = check_done_i && (push_result_code_o == CodeOk);
+  assign push_accept = check_done_i && (push_code == CodeOk);
 
   // stage decisions
   assign halt_start = !halted_q && (read_error_valid_i || write_error_valid_i || abort_request_i);
@@ -354,24 +352,63 @@ module tcn_job_queue
     end
   end
 
-  assign jc_all_halt_o             = halt_q;
-  assign jc_all_flush_o            = flush_q;
+  assign jc_all_halt_o  = halt_q;
+  assign jc_all_flush_o = flush_q;
 
   // outputs toward the registers
-  assign queue_count_o             = count_q;
-  assign ingest_busy_o             = ingest_busy_q;
-  assign merge_busy_o              = merge_busy_q;
-  assign halted_o                  = halted_q;
-  assign draining_o                = draining_q;
+  assign queue_count_o  = count_q;
+  assign ingest_busy_o  = ingest_busy_q;
+  assign merge_busy_o   = merge_busy_q;
+  assign halted_o       = halted_q;
+  assign draining_o     = draining_q;
 
-  assign job_done_o                = job_complete;
-  assign job_done_id_o             = merge_job_q.desc.job_id;
-  assign job_done_frame_error_o    = frame_error_q[head_q];
-  assign job_done_sequence_error_o = sequence_error_q[head_q];
-  assign ingest_done_o             = ingest_complete;
-  assign ingest_done_id_o          = entry_desc[ingest_settle_q].job_id;
-  assign halt_done_o               = flush_q;
-  assign halt_error_o              = halt_error_q;
+  assign halt_done_o    = flush_q;
+  assign halt_error_o   = halt_error_q;
+
+  // completions reach the registers a cycle late, so that no input of the queue drives them
+  logic                job_done_event_q;
+  logic [JOB_ID_W-1:0] job_done_id_q;
+  logic                job_done_frame_error_q;
+  logic                job_done_sequence_error_q;
+  logic                ingest_done_event_q;
+  logic [JOB_ID_W-1:0] ingest_done_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_done_event_q    <= 1'b0;
+      ingest_done_event_q <= 1'b0;
+    end else begin
+      job_done_event_q    <= job_complete;
+      ingest_done_event_q <= ingest_complete;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_done_id_q             <= '0;
+      job_done_frame_error_q    <= 1'b0;
+      job_done_sequence_error_q <= 1'b0;
+    end else if (job_complete) begin
+      job_done_id_q             <= merge_job_q.desc.job_id;
+      job_done_frame_error_q    <= frame_error_q[head_q];
+      job_done_sequence_error_q <= sequence_error_q[head_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ingest_done_id_q <= '0;
+    end else if (ingest_complete) begin
+      ingest_done_id_q <= entry_desc[ingest_settle_q].job_id;
+    end
+  end
+
+  assign job_done_o                = job_done_event_q;
+  assign job_done_id_o             = job_done_id_q;
+  assign job_done_frame_error_o    = job_done_frame_error_q;
+  assign job_done_sequence_error_o = job_done_sequence_error_q;
+  assign ingest_done_o             = ingest_done_event_q;
+  assign ingest_done_id_o          = ingest_done_id_q;
 
   // banks held by queued or running jobs
   always_comb begin

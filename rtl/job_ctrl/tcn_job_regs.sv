@@ -13,6 +13,7 @@ module tcn_job_regs
     input  logic [APB_DATA_W-1:0] s_apb_pwdata_i,
     input  logic [           3:0] s_apb_pstrb_i,
     output logic [APB_DATA_W-1:0] s_apb_prdata_o,
+    output logic                  s_apb_curve_read_o,
     output logic                  s_apb_pready_o,
     output logic                  s_apb_pslverr_o,
     output logic                  irq_o,
@@ -20,8 +21,8 @@ module tcn_job_regs
     // push and abort
     output tcn_desc_t       staging_o,
     output logic            push_request_o,
-    input  logic            push_result_valid_i,
-    input  logic      [3:0] push_result_code_i,
+    input  logic            check_done_i,
+    input  logic      [3:0] check_code_i,
     output logic            abort_request_o,
 
     // queue state and events
@@ -38,7 +39,7 @@ module tcn_job_regs
     input  logic           [JOB_ID_W-1:0] ingest_done_id_i,
     input  logic                          halt_done_i,
     input  logic                          halt_error_i,
-    output logic           [    IrqW-1:0] irq_status_next_o,
+    output logic           [    IrqW-1:0] irq_pending_o,
     input  tcn_in_events_t                in_events_i,
 
     // bus errors
@@ -52,13 +53,7 @@ module tcn_job_regs
     input logic                        write_proto_error_i,
 
     // curve banks
-    input  logic [1:0]                  curve_busy_i,
-    output logic                        curve_write_o,
-    output logic                        curve_read_o,
-    output logic                        curve_bank_o,
-    output logic [7:0]                  curve_word_o,
-    output logic [1:0][CURVE_OUT_W-1:0] curve_data_o,
-    input  logic [1:0][CURVE_OUT_W-1:0] curve_data_i
+    input logic [1:0] curve_busy_i
 );
 
   localparam int unsigned WordW = APB_ADDR_W - 2;
@@ -119,10 +114,13 @@ module tcn_job_regs
   localparam int unsigned CurveBankBit = 8;
   localparam int unsigned CurveWordW = 8;
   localparam logic [CurveWordW-1:0] CurveWords = CurveWordW'(129);
-  localparam int unsigned CurveOddBit = 16;
 
   localparam int unsigned CtrlPush = 0;
   localparam int unsigned CtrlAbort = 1;
+
+  localparam logic [3:0] CodeQueueFull = 4'd1;
+  localparam logic [3:0] CodeHalted = 4'd2;
+  localparam logic [2:0] QueueFull = 3'(QUEUE_DEPTH);
 
   localparam int unsigned IrqJobDone = 0;
   localparam int unsigned IrqIngestDone = 1;
@@ -151,7 +149,11 @@ module tcn_job_regs
   logic                          curve_region;
   logic                          curve_word_valid;
   logic                          curve_refused;
+  logic                          curve_read;
   logic                          curve_read_q;
+  logic                          write_accept;
+  logic                          abort_write_q;
+  logic         [      IrqW-1:0] irq_clear_write_q;
 
   // registers
   logic                          staging_write;
@@ -163,6 +165,9 @@ module tcn_job_regs
   logic         [      IrqW-1:0] irq_set;
   logic         [      IrqW-1:0] irq_clear;
   logic                          irq_q;
+  logic                          halt_start;
+  logic                          push_result_valid;
+  logic         [           3:0] push_result_code;
   logic         [           3:0] push_result_q;
   logic         [          31:0] jobs_done_q;
   logic         [          31:0] frames_dropped_q;
@@ -202,12 +207,7 @@ module tcn_job_regs
   assign curve_word_valid = word[CurveWordW-1:0] < CurveWords;
   assign curve_refused = s_apb_pwrite_i && curve_region && curve_busy_i[word[CurveBankBit]];
 
-  assign curve_bank_o = word[CurveBankBit];
-  assign curve_word_o = word[CurveWordW-1:0];
-  assign curve_data_o[0] = wdata[CURVE_OUT_W-1:0];
-  assign curve_data_o[1] = wdata[CurveOddBit+:CURVE_OUT_W];
-  assign curve_write_o = write_apply && curve_region;
-  assign curve_read_o = setup && !s_apb_pwrite_i && curve_region && curve_word_valid;
+  assign curve_read = setup && !s_apb_pwrite_i && curve_region && curve_word_valid;
 
   // apb handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,10 +218,10 @@ module tcn_job_regs
     end else if (access && pready_q) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
-    end else if (push_wait_q && push_result_valid_i) begin
+    end else if (push_wait_q && push_result_valid) begin
       push_wait_q <= 1'b0;
       pready_q    <= 1'b1;
-      pslverr_q   <= (push_result_code_i != '0);
+      pslverr_q   <= (push_result_code != '0);
     end else if (setup && push_write) begin
       push_wait_q <= 1'b1;
     end else if (setup) begin
@@ -230,8 +230,23 @@ module tcn_job_regs
     end
   end
 
-  assign push_request_o  = setup && push_write;
-  assign abort_request_o = write_apply && (word == RegCtrl) && wdata[CtrlAbort];
+  assign push_request_o = setup && push_write;
+
+  // Writes that reach the queue are decoded in the setup phase and applied from flops in the
+  // access phase that completes them, so that the queue sees no APB input. Address and data
+  // are held for the whole transfer, so this matches the write of the access phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_write_q     <= 1'b0;
+      irq_clear_write_q <= '0;
+    end else if (setup) begin
+      abort_write_q     <= s_apb_pwrite_i && (word == RegCtrl) && wdata[CtrlAbort];
+      irq_clear_write_q <= (s_apb_pwrite_i && (word == RegIrqStatus)) ? wdata[IrqW-1:0] : '0;
+    end
+  end
+
+  assign write_accept    = pready_q && !pslverr_q;
+  assign abort_request_o = write_accept && abort_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,18 +256,19 @@ module tcn_job_regs
     end
   end
 
-  // bank words are read in the output writer and registered there
+  // bank words are read in the output writer, and the block top selects them for the access
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       curve_read_q <= 1'b0;
     end else if (setup && !s_apb_pwrite_i) begin
-      curve_read_q <= curve_read_o;
+      curve_read_q <= curve_read;
     end
   end
 
-  assign s_apb_prdata_o  = curve_read_q ? {2'd0, curve_data_i[1], 2'd0, curve_data_i[0]} : prdata_q;
-  assign s_apb_pready_o  = pready_q;
-  assign s_apb_pslverr_o = pslverr_q;
+  assign s_apb_prdata_o     = prdata_q;
+  assign s_apb_curve_read_o = curve_read_q;
+  assign s_apb_pready_o     = pready_q;
+  assign s_apb_pslverr_o    = pslverr_q;
 
   // read mux and decode
   always_comb begin
@@ -471,12 +487,12 @@ module tcn_job_regs
     irq_set[IrqSequenceError] = in_events_i.sequence_error;
     irq_set[IrqAxiError]      = halt_done_i && halt_error_i;
     irq_set[IrqAborted]       = halt_done_i && !halt_error_i;
-    irq_set[IrqPushRefused]   = push_result_valid_i && (push_result_code_i != '0);
+    irq_set[IrqPushRefused]   = push_result_valid && (push_result_code != '0);
     irq_set[IrqProtocolError] = read_proto_error_i || write_proto_error_i;
     irq_set[IrqFrameDropped]  = in_events_i.frame_dropped;
   end
 
-  assign irq_clear = (write_apply && (word == RegIrqStatus)) ? wdata[IrqW-1:0] : '0;
+  assign irq_clear = write_accept ? irq_clear_write_q : '0;
 
   assign irq_status_next = (irq_status_q & ~irq_clear) | irq_set;
 
@@ -504,15 +520,32 @@ module tcn_job_regs
     end
   end
 
-  assign irq_o             = irq_q;
-  assign irq_status_next_o = irq_status_next;
+  assign irq_o = irq_q;
 
-  // push result
+  // Causes raised in this cycle are left out, because the queue reads them only outside the
+  // flush cycle that raises them.
+  assign irq_pending_o = irq_status_q & ~irq_clear;
+
+  // The queue takes the same push decision for its entry. It is repeated here from the same
+  // flops and inputs, so that the access completes without a path through the queue.
+  assign halt_start = !halted_i && (read_error_valid_i || write_error_valid_i || abort_request_o);
+
+  always_comb begin
+    push_result_code = check_code_i;
+    if (queue_count_i == QueueFull) begin
+      push_result_code = CodeQueueFull;
+    end else if (halted_i || halt_start) begin
+      push_result_code = CodeHalted;
+    end
+  end
+
+  assign push_result_valid = check_done_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_result_q <= '0;
-    end else if (push_result_valid_i) begin
-      push_result_q <= push_result_code_i;
+    end else if (push_result_valid) begin
+      push_result_q <= push_result_code;
     end
   end
 

@@ -62,7 +62,16 @@ module tcn_hdr_top
   output logic                  m_axi_bready_o
 );
 
+  localparam int unsigned CurveRegionBit = 11;
+  localparam int unsigned CurveBankBit = 10;
+  localparam int unsigned CurveWordBit = 2;
+  localparam int unsigned CurveWordW = 8;
+  localparam logic [CurveWordW-1:0] CurveWords = CurveWordW'(129);
+  localparam int unsigned CurveOddBit = 16;
+
   // job control
+  logic [APB_DATA_W-1:0]   jc_apb_prdata;
+  logic                    jc_apb_curve_read;
   logic                    jc_in_start;
   tcn_job_t                jc_in_job;
   logic                    in_jc_ready;
@@ -158,7 +167,8 @@ module tcn_hdr_top
     .s_apb_pwdata_i       (s_apb_pwdata_i),
     .s_apb_pstrb_i        (s_apb_pstrb_i),
     .s_apb_pprot_i        (s_apb_pprot_i),
-    .s_apb_prdata_o       (s_apb_prdata_o),
+    .jc_apb_prdata_o      (jc_apb_prdata),
+    .jc_apb_curve_read_o  (jc_apb_curve_read),
     .s_apb_pready_o       (s_apb_pready_o),
     .s_apb_pslverr_o      (s_apb_pslverr_o),
     .irq_o                (irq_o),
@@ -185,14 +195,27 @@ module tcn_hdr_top
     .tf_jc_proto_err_i    (tf_jc_proto_err),
     .ow_jc_err_valid_i    (ow_jc_err_valid),
     .ow_jc_err_i          (ow_jc_err),
-    .ow_jc_proto_err_i    (ow_jc_proto_err),
-    .jc_ow_curve_write_o  (jc_ow_curve_write),
-    .jc_ow_curve_read_o   (jc_ow_curve_read),
-    .jc_ow_curve_bank_o   (jc_ow_curve_bank),
-    .jc_ow_curve_word_o   (jc_ow_curve_word),
-    .jc_ow_curve_data_o   (jc_ow_curve_data),
-    .ow_jc_curve_data_i   (ow_jc_curve_data)
+    .ow_jc_proto_err_i    (ow_jc_proto_err)
   );
+
+  // A curve bank is read in the setup phase and its word is returned in the first access
+  // cycle, so the decode and the read data mux sit here between the block ports and the
+  // units. A write is applied in the access cycle that the job controller answers without
+  // an error.
+  assign jc_ow_curve_read  = s_apb_psel_i && !s_apb_penable_i && !s_apb_pwrite_i
+                             && s_apb_paddr_i[CurveRegionBit]
+                             && (jc_ow_curve_word < CurveWords);
+  assign jc_ow_curve_write = s_apb_psel_i && s_apb_penable_i && s_apb_pwrite_i
+                             && s_apb_paddr_i[CurveRegionBit]
+                             && s_apb_pready_o && !s_apb_pslverr_o;
+  assign jc_ow_curve_bank  = s_apb_paddr_i[CurveBankBit];
+  assign jc_ow_curve_word  = s_apb_paddr_i[CurveWordBit+:CurveWordW];
+  assign jc_ow_curve_data[0] = s_apb_pwdata_i[CURVE_OUT_W-1:0];
+  assign jc_ow_curve_data[1] = s_apb_pwdata_i[CurveOddBit+:CURVE_OUT_W];
+
+  assign s_apb_prdata_o = jc_apb_curve_read
+      ? {2'd0, ow_jc_curve_data[1], 2'd0, ow_jc_curve_data[0]}
+      : jc_apb_prdata;
 
   // ready ports, low in reset and high from the first cycle after it
   assign s_axis_tready_o = rst_ni && in_axis_tready;
