@@ -246,8 +246,8 @@ Parts
 
 Cells are standard cells after the flow's synthesis of the part alone on
 the current RTL, and macros are counted apart. Slack is the part's worst
-setup endpoint in the ``make synth`` run of `Synthesis size`_, and
-``tcn_job_ctrl_glue`` has no flop to end a path. ``tcn_merge_weight`` and
+setup endpoint in the ``make synth`` run of `Synthesis size`_.
+``tcn_merge_weight`` and
 ``tcn_dn_filter`` have one instance per lane, and one run covers both. The
 parts hold 201 macros.
 
@@ -269,9 +269,11 @@ Placement buffers the ``__clk_i`` outputs like any other port, and CTS takes
 a buffer on a clock net for a tree of its own and skips the net, which would
 leave the gate driving its flops without a tree. A hook of the clock tree
 step (``syn/cts_pre.tcl``) removes these buffers first. ``clk_i`` and
-``rst_ni`` stay ports even where the glue has no flops
-(``tcn_job_ctrl_glue``). ``tcn_hdr_top`` only connects the units, so it has
-no glue part. The front end cannot black-box a module with a type parameter,
+``rst_ni`` stay ports even where the glue has no flops. ``tcn_hdr_top`` has
+no glue part. Its few gates between the block ports and the units (the ready
+ports, the curve bank decode and the APB read data mux) are timed with the
+block's own port budget. The front end cannot black-box a module with a type
+parameter,
 so ``tcn_fifo`` always stays inside.
 
 ``tcn_job_queue`` (51,726 cells) is the one part above the limit, and

@@ -42,6 +42,49 @@ Units
    * - ``tcn_out_write``
      - The AXI write master with its ID pool, arbitration between ingress, output and statistics, output packing, and per-job write accounting.
 
+Block top
+---------
+
+``tcn_hdr_top`` connects the units and holds a few gates between the block
+ports and the units, where a port needs a path that no unit can register:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Gate
+     - Reason
+   * - ``s_axis_tready_o``, ``m_axi_rready_o`` and ``m_axi_bready_o``
+     - each is ``rst_ni`` and the unit's ready, which is a flop or a
+       constant, so the port is low in reset and high in the first cycle
+       after it
+   * - curve bank read and write strobes, bank, word and data
+     - decoded from the APB inputs, because a bank is read in the setup
+       phase and written in the access phase
+   * - ``s_apb_prdata_o``
+     - selects the writer's bank word or the job controller's register
+       data, because a bank word arrives from the RAMs in the access phase
+
+The write strobe takes ``s_apb_pready_o`` and ``s_apb_pslverr_o`` from the job
+controller, so a refused bank write changes nothing. The job controller
+registers which of the two sources a read returns.
+
+Job controller
+--------------
+
+The APB decoder, the registers and the descriptor checker form the glue part
+of ``tcn_job_ctrl``, and ``tcn_job_queue`` is a part of its own. Nothing
+crosses the queue combinationally. A write of ``CTRL.ABORT`` and the clear
+of ``IRQ_STATUS`` are decoded in the setup phase and reach the queue from
+registers in the access phase that completes the write, the same cycle as
+the write itself. The queue reads a pending cause from ``IRQ_STATUS`` after
+that cycle's clear. The registers repeat the queue's push decision from the
+checker's result, the queue count, the halted flag and the halt causes of
+the same cycle. The access of a push therefore completes in the cycle after
+the checker's result, and the queue takes the entry in the cycle of the
+result. Job and ingest completions reach the counters, the completion
+records and ``IRQ_STATUS`` one cycle after the queue acts on them.
+
 Job controller channels
 -----------------------
 
@@ -73,18 +116,19 @@ last output rectangle and, with statistics on, the last statistics record of
 that job have their responses.
 
 ``jc_all_halt`` is high during a halt. The masters then issue no new AR or
-AW, clients stop offering new bursts, the read master discards returning data
-and the write master completes owed W beats with zero strobes. A burst
+AW, clients stop offering new bursts, the read master discards returning
+data and the write master completes owed W beats with zero strobes. A burst
 already offered when the halt starts stays offered until the writer takes
-it, which in a halt needs no buffer space, and its beats are dropped. Each unit
-raises its ``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
-pulses once the ingress, the fetcher, the estimator and the writer are idle,
-and returns every unit to its reset state, except for configuration and
-counters held by the job controller. The merge and the denoiser are not
-waited for, because they hold no bus transfer and stall once the fetcher
-drops their windows. The flush resets them where they stopped. Errors
-arrive as ``*_jc_err_valid`` pulses with a ``tcn_axi_err_t``; stray responses
-as ``*_jc_proto_err`` pulses.
+it, and its beats are dropped. The writer takes the halt for its grant from
+a register, so from the second cycle of a halt the grant needs no buffer
+space. Each unit raises its ``*_jc_idle`` when it has nothing outstanding.
+``jc_all_flush`` pulses once the ingress, the fetcher, the estimator and the
+writer are idle, and returns every unit to its reset state, except for
+configuration and counters held by the job controller. The merge and the
+denoiser are not waited for, because they hold no bus transfer and stall
+once the fetcher drops their windows. The flush resets them where they
+stopped. Errors arrive as ``*_jc_err_valid`` pulses with a
+``tcn_axi_err_t``; stray responses as ``*_jc_proto_err`` pulses.
 
 Write clients
 -------------
@@ -536,15 +580,16 @@ after the read. If the output stalls in that cycle, each pixel keeps its
 two points in a hold register, and stage 0 takes them from there when it
 moves on.
 
-A register read of a bank is issued in the setup phase to the RAMs of
-pixel 0, and the read data is formed from their output in the access
-phase and kept until the next read. Register reads complete without a
-wait state, so the register read has priority. A pair taken in the same
-cycle reads the points of pixel 1 as usual and those of pixel 0 in the
-next cycle, in which the input is not ready and stage 0 waits while the
-later stages move on. A register read therefore costs a running curve job
-at most one input cycle. Two APB accesses are at least two cycles apart,
-so the repeated read never meets another register read.
+A register read of a bank is issued in the setup phase to the RAMs of pixel
+0, and the read data is formed from their output in the access phase and
+kept until the next read. The strobes are decoded in the block top, and the
+read data goes to ``s_apb_prdata_o`` through the mux there. Register reads
+complete without a wait state, so the register read has priority. A pair
+taken in the same cycle reads the points of pixel 1 as usual and those of
+pixel 0 in the next cycle, in which the input is not ready and stage 0 waits
+while the later stages move on. A register read therefore costs a running
+curve job at most one input cycle. Two APB accesses are at least two cycles
+apart, so the repeated read never meets another register read.
 
 No RAM word is read and written in the same cycle. The bank is the top
 address bit, and a write to a bank that a queued or running job names is
