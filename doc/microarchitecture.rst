@@ -315,6 +315,12 @@ the first two entries, which hold words ``p div 4`` and ``p div 4 + 1``, and
 registers them for the weight stage. The queue drops one entry after the
 fourth pair of each word and two entries after the last pair of a row.
 
+The pass sequencer registers its reads, its items and its take of the tile
+header, so the queue sees a read one cycle after the pass decides on it. A
+pair is therefore issued when the queue will hold at least two words in the
+next cycle, counting the read still in the register and the word arriving in
+this one, which keeps one pair per cycle.
+
 The weight stage is 18 cycles deep in each lane and never stalls. It forms
 the tap sums and scaled values, then ``d`` and ``V`` with the product
 ``9 A * M9`` split into two partial products, the 16-bit mantissas of ``d``
@@ -357,7 +363,9 @@ way to the RAM replaces the read data. The drain reads a finished half
 only while the output FIFO has room for every read in flight. The next
 tile's first pass may write into a half that is still draining, as long as
 it stays behind the drain reads. The output FIFO is a ``tcn_fifo_ram`` and
-passes one pair per cycle.
+passes one pair per cycle. The statistics take their snapshot of a half one
+cycle after its rectangle leaves, and the vectors of the job's alternates are
+selected as the tile is captured.
 
 The word queue (four entries of 576 bits), the tap registers, the two
 header FIFOs, the statistics sums and the pipeline registers of the weight

@@ -167,7 +167,9 @@ module tcn_merge
   logic [SLOTS-1:0] alt_full;
   logic loading;
   logic fetch_idle;
-  logic window_ready;
+  logic window_tile_ready;
+  logic [WINDOW_COUNT_W-1:0] window_count;
+  logic window_fill;
   logic read;
   logic [PAIR_OFFSET_W-1:0] read_offset;
   logic read_row_end;
@@ -189,15 +191,19 @@ module tcn_merge
       .tile_width_i   (tile.width),
       .tile_height_i  (tile.height),
       .handoff_ready_i(handoff_ready),
-      .tile_take_o    (tile_take),
+      .tile_ready_o   (window_tile_ready),
       .fetch_idle_o   (fetch_idle),
-      .ready_o        (window_ready),
+      .count_o        (window_count),
+      .fill_o         (window_fill),
       .read_i         (read),
       .read_offset_i  (read_offset),
       .read_row_end_i (read_row_end),
       .ref_taps_o     (ref_taps),
       .alt_taps_o     (alt_taps)
   );
+
+  // the window forms the same take from its own ready and these FIFO flags
+  assign tile_take = tile_valid && handoff_ready && window_tile_ready;
 
   // pass sequencing
   logic tile_done;
@@ -220,7 +226,8 @@ module tcn_merge
       .tile_valid_i     (handoff_valid),
       .tile_ready_o     (handoff_take),
       .tile_i           (handoff_tile),
-      .window_ready_i   (window_ready),
+      .window_count_i   (window_count),
+      .window_fill_i    (window_fill),
       .read_o           (read),
       .read_offset_o    (read_offset),
       .read_row_end_o   (read_row_end),
@@ -396,9 +403,26 @@ module tcn_merge
       .idle_o          (drain_idle)
   );
 
-  assign mg_jc_idle_o = (tile_count == '0) && (handoff_count == '0) && !loading &&
-                        (ref_full == '0) && (alt_full == '0) && fetch_idle && pass_idle && (item_valid_q == '0) && !accum_busy && drain_idle &&
-                        stats_free;
+  // idle, registered because its terms come from the other layout parts. A flush empties every
+  // stage, so the unit is idle in the cycle after it.
+  logic idle;
+  logic idle_q;
+
+  assign idle = (tile_count == '0) && (handoff_count == '0) && !loading && (ref_full == '0) &&
+                (alt_full == '0) && fetch_idle && pass_idle && (item_valid_q == '0) &&
+                !accum_busy && drain_idle && stats_free;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else if (flush) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= idle;
+    end
+  end
+
+  assign mg_jc_idle_o = idle_q;
 
   // work in the unit, or a transfer that can arrive on its ports
   assign unit_busy = jc_mg_start_i || flush || configure_q || scan_active_q ||

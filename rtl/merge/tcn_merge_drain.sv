@@ -55,6 +55,7 @@ module tcn_merge_drain
   logic last_row;
   logic credit;
   logic start;
+  logic stats_capture_q;
 
   assign last_pair = (pair_q == TILE_PAIR_W'((tile_q.width >> 1) - 1'b1));
   assign last_row = (row_q == TILE_Y_W'(tile_q.height - 1'b1));
@@ -69,7 +70,7 @@ module tcn_merge_drain
   assign tile_o = tile_q;
   assign pending_o = pending_q;
   assign rect_valid_o = (state_q == DrainRect);
-  assign stats_capture_o = rect_valid_o && rect_ready_i && stats_en_i;
+  assign stats_capture_o = stats_capture_q;
 
   always_comb begin
     rect_o = '0;
@@ -126,6 +127,18 @@ module tcn_merge_drain
         end
         default: state_q <= DrainIdle;
       endcase
+    end
+  end
+
+  // the statistics take their snapshot a cycle after the rectangle leaves, while the half and
+  // the tile still belong to it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_capture_q <= 1'b0;
+    end else if (flush_i) begin
+      stats_capture_q <= 1'b0;
+    end else begin
+      stats_capture_q <= rect_valid_o && rect_ready_i && stats_en_i;
     end
   end
 

@@ -65,7 +65,7 @@ module tcn_merge_stats
   logic [TILE_COL_W-1:0] col_q;
   logic [TILE_ROW_W-1:0] row_q;
   logic last_q;
-  tcn_vec_t [MAX_FRAMES-1:0] vec_q;
+  tcn_vec_t [MAX_ALTS-1:0] vec_q;
   logic [MAX_ALTS-1:0][SumW-1:0] snapshot_q;
   logic [CLIP_COUNT_W-1:0] clipped_snapshot_q;
   logic [PixelsW-1:0] pixels_q;
@@ -129,11 +129,16 @@ module tcn_merge_stats
   // one quotient bit per cycle
   always_ff @(posedge clk_i) begin
     if (capture_i && free_o) begin
-      index_q            <= capture_tile_i.index;
-      col_q              <= capture_tile_i.col;
-      row_q              <= capture_tile_i.row;
-      last_q             <= capture_tile_i.last;
-      vec_q              <= capture_tile_i.vec;
+      index_q <= capture_tile_i.index;
+      col_q   <= capture_tile_i.col;
+      row_q   <= capture_tile_i.row;
+      last_q  <= capture_tile_i.last;
+      for (int s = 0; s < MAX_ALTS; s++) begin
+        vec_q[s] <= '0;
+        if (s < int'(frames_i) - 1) begin
+          vec_q[s] <= capture_tile_i.vec[alt_frame(PASS_W'(s), ref_index_i)];
+        end
+      end
       snapshot_q         <= sum_q[capture_half_i];
       clipped_snapshot_q <= clipped_q[capture_half_i];
       pixels_q           <= PixelsW'(capture_tile_i.width * capture_tile_i.height);
@@ -155,7 +160,8 @@ module tcn_merge_stats
     end
   end
 
-  // record
+  // record, from registers only. Slots past the job's alternates hold zero means, and their
+  // vectors are zeroed as the tile is captured.
   always_comb begin
     stats_o = '0;
     stats_o.index = index_q;
@@ -163,12 +169,8 @@ module tcn_merge_stats
     stats_o.row = row_q;
     stats_o.ref_clipped = clipped_snapshot_q;
     stats_o.last = last_q;
-    for (int s = 0; s < MAX_ALTS; s++) begin
-      if (s < int'(frames_i) - 1) begin
-        stats_o.mean_weight[s] = mean_q[s];
-        stats_o.vec[s] = vec_q[alt_frame(PASS_W'(s), ref_index_i)];
-      end
-    end
+    stats_o.mean_weight = mean_q;
+    stats_o.vec = vec_q;
   end
 
 endmodule

@@ -2,31 +2,32 @@ module tcn_merge_window
   import tcn_pkg::*;
   import tcn_merge_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                flush_i,
-    input  logic            [      COUNT_W-1:0] frames_i,
-    input  logic                                win_valid_i,
-    output logic                                win_ready_o,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 flush_i,
+    input  logic            [       COUNT_W-1:0] frames_i,
+    input  logic                                 win_valid_i,
+    output logic                                 win_ready_o,
     // verilator lint_off UNUSEDSIGNAL
     // window ends come from the beat count, the checker compares frame and last
-    input  tcn_win_beat_t                       win_i,
+    input  tcn_win_beat_t                        win_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic            [        SLOTS-1:0] ref_full_o,
-    output logic            [        SLOTS-1:0] alt_full_o,
-    output logic                                loading_o,
-    input  logic                                tile_valid_i,
-    input  logic            [   TILE_DIM_W-1:0] tile_width_i,
-    input  logic            [   TILE_DIM_W-1:0] tile_height_i,
-    input  logic                                handoff_ready_i,
-    output logic                                tile_take_o,
-    output logic                                fetch_idle_o,
-    output logic                                ready_o,
-    input  logic                                read_i,
-    input  logic            [PAIR_OFFSET_W-1:0] read_offset_i,
-    input  logic                                read_row_end_i,
-    output tcn_tap_window_t                     ref_taps_o,
-    output tcn_tap_window_t                     alt_taps_o
+    output logic            [         SLOTS-1:0] ref_full_o,
+    output logic            [         SLOTS-1:0] alt_full_o,
+    output logic                                 loading_o,
+    input  logic                                 tile_valid_i,
+    input  logic            [    TILE_DIM_W-1:0] tile_width_i,
+    input  logic            [    TILE_DIM_W-1:0] tile_height_i,
+    input  logic                                 handoff_ready_i,
+    output logic                                 tile_ready_o,
+    output logic                                 fetch_idle_o,
+    output logic            [WINDOW_COUNT_W-1:0] count_o,
+    output logic                                 fill_o,
+    input  logic                                 read_i,
+    input  logic            [ PAIR_OFFSET_W-1:0] read_offset_i,
+    input  logic                                 read_row_end_i,
+    output tcn_tap_window_t                      ref_taps_o,
+    output tcn_tap_window_t                      alt_taps_o
 );
 
   localparam int unsigned RowW = $clog2(WIN);
@@ -121,6 +122,7 @@ module tcn_merge_window
   logic [WINDOW_COUNT_W-1:0] count_q;
   logic [WINDOW_COUNT_W-1:0] kept;
   logic [1:0] pop;
+  logic tile_take;
   logic fetch_q;
   logic fetch;
   logic fetch_word_end;
@@ -130,7 +132,9 @@ module tcn_merge_window
   logic alt_release;
   logic [TILE_DIM_W-1:0] last_pair_index;
 
-  assign tile_take_o = !fetch_active_q && tile_valid_i && handoff_ready_i;
+  // the glue forms the same take from this ready and its own FIFOs
+  assign tile_ready_o = !fetch_active_q;
+  assign tile_take = tile_ready_o && tile_valid_i && handoff_ready_i;
   // words that leave the queue in this cycle count as free, so that short rows need no bubble
   assign fetch = fetch_active_q && ref_full_q[fetch_ref_slot_q] && alt_full_q[fetch_alt_slot_q] &&
                  ((kept + WINDOW_COUNT_W'(fetch_q)) < WINDOW_COUNT_W'(WINDOW_FIFO_DEPTH));
@@ -163,7 +167,7 @@ module tcn_merge_window
       fetch_word_q     <= '0;
       fetch_bank_q     <= '0;
       fetch_base_q     <= '0;
-    end else if (tile_take_o) begin
+    end else if (tile_take) begin
       fetch_active_q <= 1'b1;
     end else if (fetch) begin
       fetch_word_q <= fetch_word_end ? '0 : fetch_word_q + 1'b1;
@@ -190,7 +194,7 @@ module tcn_merge_window
   end
 
   always_ff @(posedge clk_i) begin
-    if (tile_take_o) begin
+    if (tile_take) begin
       fetch_last_row_q  <= TILE_Y_W'(tile_height_i - 1'b1);
       fetch_last_word_q <= WORD_INDEX_W'(last_pair_index >> PAIR_OFFSET_W) + 1'b1;
     end
@@ -336,7 +340,8 @@ module tcn_merge_window
     kept = count_q - WINDOW_COUNT_W'(pop);
   end
 
-  assign ready_o = (count_q >= WINDOW_COUNT_W'(2));
+  assign count_o = count_q;
+  assign fill_o  = fetch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
