@@ -82,7 +82,8 @@ pulses once the ingress, the fetcher, the estimator and the writer are idle,
 and returns every unit to its reset state, except for configuration and
 counters held by the job controller. The merge and the denoiser are not
 waited for, because they hold no bus transfer and stall once the fetcher
-drops their windows. The flush resets them where they stopped. Errors
+drops their windows. The flush resets them where they stopped. Their idle
+flags are registered and follow their state one cycle late. Errors
 arrive as ``*_jc_err_valid`` pulses with a ``tcn_axi_err_t``; stray responses
 as ``*_jc_proto_err`` pulses.
 
@@ -122,8 +123,9 @@ multiple of 8 and issues a tile's record only after a rectangle has been
 written for it.
 
 ``tcn_denoise`` sits between the merge and the writer. Without ``DENOISE`` it
-connects the merge's rectangle and pixel channels to the writer
-combinationally and its clock gate stays closed. With ``DENOISE`` it takes one
+passes the merge's rectangles and pixels to the writer through a two-entry
+FIFO on each channel. These FIFOs run on the ungated clock and load only with
+a transfer, and the denoiser's clock gate stays closed. With ``DENOISE`` it takes one
 tile and emits that tile's shifted rectangle on the same channel types. Its
 output beats carry zero weight sums, which the writer does not read.
 
@@ -261,7 +263,7 @@ Pipeline
    * - Stage
      - Work
    * - issue
-     - slot counters, merge handshake, read requests
+     - slot counters, merge pixel from a two-entry input FIFO, read requests
    * - read
      - per-macro read registers
    * - return
@@ -292,7 +294,7 @@ every emitting slot in flight, so nothing after the issue stage stalls. The
 window shifts only in rows that emit, while the input pair loads in every
 slot for the line buffers, the carries and the thresholds. The line buffers
 and thresholds are read only in rows that emit. The clock gate opens on the
-job start, while a tile header waits and while any stage holds work.
+job start, while a tile header or a pixel waits and while any stage holds work.
 
 Merge
 -----

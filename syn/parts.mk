@@ -5,7 +5,7 @@ PNR_PARTS = \
   tcn_job_queue tcn_me_search tcn_fetch_sched tcn_fetch_window tcn_me_sched \
   tcn_ingress_defect tcn_out_rect tcn_out_curve tcn_ingress_pack tcn_job_regs \
   tcn_out_axi_wr tcn_merge_stats tcn_job_validate tcn_merge_window tcn_out_stats \
-  tcn_merge_pass tcn_dn_seq tcn_dn_store tcn_ingress_wr_arb
+  tcn_merge_pass tcn_dn_store tcn_ingress_wr_arb
 
 # own logic of the unit tops
 PNR_PARTS += \

@@ -18,7 +18,9 @@ module tcn_denoise_checker
     input logic         ow_dn_px_ready_i,
     input tcn_px_beat_t dn_ow_px_o,
 
-    // last merge pixel of the streamed tile
+    // merge pixel taken from the input buffer, and the last one of the streamed tile
+    input logic seq_px_take,
+    input logic seq_px_last,
     input logic tile_end,
 
     // row carry macro groups, the own word of each row and then the three shared words
@@ -132,7 +134,7 @@ module tcn_denoise_checker
 
   // the merge's last beat matches the tile size
   a_tile_last :
-  assert property (enable_q && mg_dn_px_valid_i && dn_mg_px_ready_o |-> mg_dn_px_i.last == tile_end);
+  assert property (enable_q && seq_px_take |-> seq_px_last == tile_end);
 
   // a row carry macro group is never read and written in one cycle
   a_row_carry_port :
@@ -178,6 +180,8 @@ bind tcn_denoise tcn_denoise_checker u_checker (
     .dn_ow_px_valid_o(dn_ow_px_valid_o),
     .ow_dn_px_ready_i(ow_dn_px_ready_i),
     .dn_ow_px_o(dn_ow_px_o),
+    .seq_px_take(in_valid && px_ready),
+    .seq_px_last(in_px.last),
     .tile_end((u_seq.row_q == u_seq.geometry_q.row_input_last)
               && (u_seq.pair_q == u_seq.geometry_q.pair_input_last)),
     .row_read({

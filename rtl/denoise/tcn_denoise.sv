@@ -43,10 +43,15 @@ module tcn_denoise
   logic gate_enable;
   logic clk_gated;
 
+  logic idle_q;
+
+  // the submodules are layout parts of their own, so they take the three job control inputs
+  // and form the same clear themselves
   assign job_start = jc_mg_start_i && jc_mg_job_i.desc.en.denoise;
   assign clear = jc_all_flush_i || job_start;
-  assign gate_enable = job_start || jc_all_flush_i
-                    || (enable_q && (jc_mg_start_i || busy || mg_dn_rect_valid_i));
+  assign gate_enable = job_start || jc_all_flush_i || !idle_q
+                    || (enable_q && (jc_mg_start_i || busy || mg_dn_rect_valid_i
+                                     || mg_dn_px_valid_i));
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +105,29 @@ module tcn_denoise
   logic         [COLUMN_CARRY_ADDR_W-1:0] column_read_address;
   logic                                   sequencer_busy;
 
+  // merge pixels, buffered so that the merge sees a registered ready
+  logic                                   in_valid;
+  logic                                   in_ready;
+  tcn_px_beat_t                           in_px;
+
+  tcn_fifo #(
+      .T    (tcn_px_beat_t),
+      .DEPTH(2)
+  ) u_in_fifo (
+      .clk_i      (clk_gated),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear),
+      .in_valid_i (enable_q && mg_dn_px_valid_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (mg_dn_px_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(px_ready),
+      .out_data_o (in_px),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
   tcn_dn_seq u_seq (
       .clk_i                (clk_gated),
       .rst_ni               (rst_ni),
@@ -112,7 +140,7 @@ module tcn_denoise
       .rect_space_i         (rect_space),
       .rect_push_o          (rect_push),
       .rect_o               (rect),
-      .px_valid_i           (mg_dn_px_valid_i),
+      .px_valid_i           (in_valid),
       .px_ready_o           (px_ready),
       .credit_i             (credit),
       .issue_o              (issue),
@@ -133,6 +161,7 @@ module tcn_denoise
   logic                            column_valid;
   tcn_dn_slot_t                    column_slot;
   tcn_dn_pair_t                    column_input;
+  logic                            column_center;
   logic                            threshold_write;
   logic               [       1:0] threshold_row;
   logic               [PAIR_W-1:0] threshold_pair;
@@ -142,7 +171,9 @@ module tcn_denoise
   tcn_dn_store u_store (
       .clk_i                (clk_gated),
       .rst_ni               (rst_ni),
-      .clear_i              (clear),
+      .flush_i              (jc_all_flush_i),
+      .job_start_i          (jc_mg_start_i),
+      .job_denoise_i        (jc_mg_job_i.desc.en.denoise),
       .line_read_i          (line_read),
       .threshold_read_i     (threshold_read),
       .row_read_i           (row_read),
@@ -177,10 +208,12 @@ module tcn_denoise
   tcn_dn_window u_window (
       .clk_i              (clk_gated),
       .rst_ni             (rst_ni),
-      .clear_i            (clear),
+      .flush_i            (jc_all_flush_i),
+      .job_start_i        (jc_mg_start_i),
+      .job_denoise_i      (jc_mg_job_i.desc.en.denoise),
       .issue_i            (issue),
       .slot_i             (slot),
-      .px_i               (mg_dn_px_i),
+      .px_i               (in_px),
       .line_data_i        (line_data),
       .threshold_data_i   (threshold_data),
       .row_carry_data_i   (row_carry_data),
@@ -188,6 +221,7 @@ module tcn_denoise
       .column_valid_o     (column_valid),
       .column_slot_o      (column_slot),
       .column_input_o     (column_input),
+      .column_center_o    (column_center),
       .taps_valid_o       (taps_valid),
       .taps_o             (taps),
       .included_o         (included),
@@ -206,21 +240,23 @@ module tcn_denoise
   end
 
   tcn_dn_threshold u_threshold (
-      .clk_i       (clk_gated),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear),
-      .h_i         (h_q),
-      .noise_a_i   (noise_a_q),
-      .noise_b_i   (noise_b_q),
-      .valid_i     (column_valid && column_slot.center_next),
-      .row_i       (column_slot.row[1:0]),
-      .pair_i      (column_slot.pair),
-      .values_i    (column_values),
-      .valid_o     (threshold_write),
-      .row_o       (threshold_row),
-      .pair_o      (threshold_pair),
-      .thresholds_o(thresholds),
-      .busy_o      (threshold_busy)
+      .clk_i        (clk_gated),
+      .rst_ni       (rst_ni),
+      .flush_i      (jc_all_flush_i),
+      .job_start_i  (jc_mg_start_i),
+      .job_denoise_i(jc_mg_job_i.desc.en.denoise),
+      .h_i          (h_q),
+      .noise_a_i    (noise_a_q),
+      .noise_b_i    (noise_b_q),
+      .valid_i      (column_center),
+      .row_i        (column_slot.row[1:0]),
+      .pair_i       (column_slot.pair),
+      .values_i     (column_values),
+      .valid_o      (threshold_write),
+      .row_o        (threshold_row),
+      .pair_o       (threshold_pair),
+      .thresholds_o (thresholds),
+      .busy_o       (threshold_busy)
   );
 
   // filter lanes
@@ -233,7 +269,9 @@ module tcn_denoise
     tcn_dn_filter u_filter (
         .clk_i           (clk_gated),
         .rst_ni          (rst_ni),
-        .clear_i         (clear),
+        .flush_i         (jc_all_flush_i),
+        .job_start_i     (jc_mg_start_i),
+        .job_denoise_i   (jc_mg_job_i.desc.en.denoise),
         .strength_i      (strength_q),
         .valid_i         (taps_valid),
         .taps_i          (taps[l]),
@@ -313,7 +351,52 @@ module tcn_denoise
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // bypass without the denoiser
+  // bypass without the denoiser, on the ungated clock. Its registers load only with a transfer,
+  // so a bypassed job leaves the gated logic alone.
+  logic         bypass_rect_valid;
+  logic         bypass_rect_ready;
+  tcn_rect_t    bypass_rect;
+  logic         bypass_px_valid;
+  logic         bypass_px_ready;
+  tcn_px_beat_t bypass_px;
+
+  tcn_fifo #(
+      .T    (tcn_rect_t),
+      .DEPTH(2)
+  ) u_bypass_rect_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (jc_all_flush_i),
+      .in_valid_i (!enable_q && mg_dn_rect_valid_i),
+      .in_ready_o (bypass_rect_ready),
+      .in_data_i  (mg_dn_rect_i),
+      .out_valid_o(bypass_rect_valid),
+      .out_ready_i(!enable_q && ow_dn_rect_ready_i),
+      .out_data_o (bypass_rect),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  tcn_fifo #(
+      .T    (tcn_px_beat_t),
+      .DEPTH(2)
+  ) u_bypass_px_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (jc_all_flush_i),
+      .in_valid_i (!enable_q && mg_dn_px_valid_i),
+      .in_ready_o (bypass_px_ready),
+      .in_data_i  (mg_dn_px_i),
+      .out_valid_o(bypass_px_valid),
+      .out_ready_i(!enable_q && ow_dn_px_ready_i),
+      .out_data_o (bypass_px),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // output select
   tcn_px_beat_t out_px;
 
   always_comb begin
@@ -322,17 +405,30 @@ module tcn_denoise
     out_px.last = out_head.last;
   end
 
-  assign dn_mg_rect_ready_o = enable_q ? tile_ready : ow_dn_rect_ready_i;
-  assign dn_mg_px_ready_o = enable_q ? px_ready : ow_dn_px_ready_i;
-  assign dn_ow_rect_valid_o = enable_q ? rect_valid : mg_dn_rect_valid_i;
-  assign dn_ow_rect_o = enable_q ? rect_head : mg_dn_rect_i;
+  assign dn_mg_rect_ready_o = enable_q ? tile_ready : bypass_rect_ready;
+  assign dn_mg_px_ready_o = enable_q ? in_ready : bypass_px_ready;
+  assign dn_ow_rect_valid_o = enable_q ? rect_valid : bypass_rect_valid;
+  assign dn_ow_rect_o = enable_q ? rect_head : bypass_rect;
   assign rect_ready = enable_q && ow_dn_rect_ready_i;
-  assign dn_ow_px_valid_o = enable_q ? out_valid : mg_dn_px_valid_i;
-  assign dn_ow_px_o = enable_q ? out_px : mg_dn_px_i;
+  assign dn_ow_px_valid_o = enable_q ? out_valid : bypass_px_valid;
+  assign dn_ow_px_o = enable_q ? out_px : bypass_px;
   assign out_ready = enable_q && ow_dn_px_ready_i;
 
+  // idle, registered because its terms come from the other layout parts. A clear empties
+  // every stage, so the unit is idle in the cycle after it.
   assign busy = sequencer_busy || store_busy || window_busy || threshold_busy || (|lane_busy)
-             || (in_flight_q != '0) || out_valid || rect_valid;
-  assign dn_jc_idle_o = !busy;
+             || (in_flight_q != '0) || out_valid || rect_valid || in_valid;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else if (clear) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !busy;
+    end
+  end
+
+  assign dn_jc_idle_o = idle_q && !bypass_rect_valid && !bypass_px_valid;
 
 endmodule

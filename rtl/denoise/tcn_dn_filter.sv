@@ -4,7 +4,9 @@ module tcn_dn_filter
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,
+    input logic flush_i,
+    input logic job_start_i,
+    input logic job_denoise_i,
 
     input logic [STRENGTHS-1:0][7:0] strength_i,
 
@@ -37,6 +39,11 @@ module tcn_dn_filter
   localparam int unsigned DeltaW = MeanW + 1;
   localparam int unsigned StepW = DeltaW + 9;
   localparam int unsigned ResultW = StepW + 1;
+
+  // clear on a flush or on the start of a denoised job
+  logic clear;
+
+  assign clear = flush_i || (job_start_i && job_denoise_i);
 
   // round(2^24 / count)
   function automatic logic [RecipW-1:0] reciprocal(logic [CountW-1:0] count);
@@ -74,7 +81,7 @@ module tcn_dn_filter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-1:1], valid_i};

@@ -4,7 +4,9 @@ module tcn_dn_store
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,
+    input logic flush_i,
+    input logic job_start_i,
+    input logic job_denoise_i,
 
     // reads of one slot
     input logic                           line_read_i,
@@ -43,6 +45,11 @@ module tcn_dn_store
   localparam int unsigned PairW = $bits(tcn_dn_pair_t);
   localparam int unsigned ThresholdsW = $bits(tcn_dn_thresholds_t);
 
+  // clear on a flush or on the start of a denoised job
+  logic clear;
+
+  assign clear = flush_i || (job_start_i && job_denoise_i);
+
   // row of the reads, kept until their data returns
   logic [LineSelectW-1:0] read_row_q;
   logic [LineSelectW-1:0] data_row_q;
@@ -54,7 +61,7 @@ module tcn_dn_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       any_read_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       any_read_q <= 1'b0;
     end else begin
       any_read_q <= any_read;
@@ -90,7 +97,7 @@ module tcn_dn_store
     ) u_line (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .clear_i(clear_i),
+        .clear_i(clear),
         .read_i(line_read_i),
         .read_address_i({read_row_i[0], LINE_ADDR_W'(read_pair_i)}),
         .write_i        (write_valid_i && write_slot_i.line_write
@@ -119,7 +126,7 @@ module tcn_dn_store
     ) u_threshold (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .clear_i(clear_i),
+        .clear_i(clear),
         .read_i(threshold_read_i && (read_row_i[ThresholdSelectW-1:0] == ThresholdSelectW'(a))),
         .read_address_i(LINE_ADDR_W'(read_pair_i)),
         .write_i(threshold_write_i && (threshold_row_i == ThresholdSelectW'(a))),
@@ -243,7 +250,7 @@ module tcn_dn_store
     ) u_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .clear_i        (clear_i),
+        .clear_i        (clear),
         .read_i         (read),
         .read_address_i (row_read_address_i),
         .write_i        (write),
@@ -297,7 +304,7 @@ module tcn_dn_store
     ) u_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .clear_i        (clear_i),
+        .clear_i        (clear),
         .read_i         (read),
         .read_address_i (row_read_address_i),
         .write_i        (write),
@@ -386,7 +393,7 @@ module tcn_dn_store
   ) u_columns (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
+      .clear_i        (clear),
       .read_i         (column_read_i),
       .read_address_i (column_read_address_i),
       .write_i        (write_valid_i && write_slot_i.column_write),

@@ -4,7 +4,9 @@ module tcn_dn_threshold
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,
+    input logic flush_i,
+    input logic job_start_i,
+    input logic job_denoise_i,
 
     // job settings
     input logic [         7:0]              h_i,
@@ -36,6 +38,11 @@ module tcn_dn_threshold
   localparam int unsigned RootStages = RootW / BitsPerStage;
   localparam int unsigned Stages = 5 + RootStages;
 
+  // clear on a flush or on the start of a denoised job
+  logic clear;
+
+  assign clear = flush_i || (job_start_i && job_denoise_i);
+
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0][1:0] row_q;
   logic [Stages-1:0][PAIR_W-1:0] pair_q;
@@ -43,7 +50,7 @@ module tcn_dn_threshold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], valid_i};

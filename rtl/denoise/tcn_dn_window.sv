@@ -4,7 +4,9 @@ module tcn_dn_window
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,
+    input logic flush_i,
+    input logic job_start_i,
+    input logic job_denoise_i,
 
     // issued slot and its merge pixel
     input logic         issue_i,
@@ -24,6 +26,7 @@ module tcn_dn_window
     output logic         column_valid_o,
     output tcn_dn_slot_t column_slot_o,
     output tcn_dn_pair_t column_input_o,
+    output logic         column_center_o,
 
     // taps of one complete window
     output logic                                                        taps_valid_o,
@@ -39,6 +42,11 @@ module tcn_dn_window
   localparam int unsigned Newest = TAPS - 1;
   localparam int unsigned SelectW = $clog2(TAPS);
   localparam int unsigned StrengthShift = 7;
+
+  // clear on a flush or on the start of a denoised job
+  logic clear;
+
+  assign clear = flush_i || (job_start_i && job_denoise_i);
 
   // read and return stages
   logic         read_valid_q;
@@ -64,7 +72,7 @@ module tcn_dn_window
       read_valid_q   <= 1'b0;
       data_valid_q   <= 1'b0;
       column_valid_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       read_valid_q   <= 1'b0;
       data_valid_q   <= 1'b0;
       column_valid_q <= 1'b0;
@@ -223,10 +231,11 @@ module tcn_dn_window
     end
   end
 
-  assign column_valid_o = column_valid_q;
-  assign column_slot_o  = column_slot_q;
+  assign column_valid_o  = column_valid_q;
+  assign column_slot_o   = column_slot_q;
+  assign column_center_o = column_valid_q && column_slot_q.center_next;
 
-  assign column_input_o = input_q;
+  assign column_input_o  = input_q;
 
   // taps with their mirrors, and the neighbor tests
   logic [LANES-1:0][NEIGHBORS-1:0][OUT_W-1:0] taps;
@@ -262,7 +271,7 @@ module tcn_dn_window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taps_valid_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       taps_valid_q <= 1'b0;
     end else begin
       taps_valid_q <= emit;
