@@ -127,8 +127,9 @@ writer are idle, and returns every unit to its reset state, except for
 configuration and counters held by the job controller. The merge and the
 denoiser are not waited for, because they hold no bus transfer and stall
 once the fetcher drops their windows. The flush resets them where they
-stopped. Errors arrive as ``*_jc_err_valid`` pulses with a
-``tcn_axi_err_t``; stray responses as ``*_jc_proto_err`` pulses.
+stopped. Their idle flags are registered and follow their state one cycle
+late. Errors arrive as ``*_jc_err_valid`` pulses with a ``tcn_axi_err_t``;
+stray responses as ``*_jc_proto_err`` pulses.
 
 Write clients
 -------------
@@ -166,8 +167,9 @@ multiple of 8 and issues a tile's record only after a rectangle has been
 written for it.
 
 ``tcn_denoise`` sits between the merge and the writer. Without ``DENOISE`` it
-connects the merge's rectangle and pixel channels to the writer
-combinationally and its clock gate stays closed. With ``DENOISE`` it takes one
+passes the merge's rectangles and pixels to the writer through a two-entry
+FIFO on each channel. These FIFOs run on the ungated clock and load only with
+a transfer, and the denoiser's clock gate stays closed. With ``DENOISE`` it takes one
 tile and emits that tile's shifted rectangle on the same channel types. Its
 output beats carry zero weight sums, which the writer does not read.
 
@@ -305,7 +307,7 @@ Pipeline
    * - Stage
      - Work
    * - issue
-     - slot counters, merge handshake, read requests
+     - slot counters, merge pixel from a two-entry input FIFO, read requests
    * - read
      - per-macro read registers
    * - return
@@ -336,7 +338,7 @@ every emitting slot in flight, so nothing after the issue stage stalls. The
 window shifts only in rows that emit, while the input pair loads in every
 slot for the line buffers, the carries and the thresholds. The line buffers
 and thresholds are read only in rows that emit. The clock gate opens on the
-job start, while a tile header waits and while any stage holds work.
+job start, while a tile header or a pixel waits and while any stage holds work.
 
 Merge
 -----
@@ -358,6 +360,12 @@ four-entry queue. Pair ``p`` of a row takes its 3x3 taps of both lanes from
 the first two entries, which hold words ``p div 4`` and ``p div 4 + 1``, and
 registers them for the weight stage. The queue drops one entry after the
 fourth pair of each word and two entries after the last pair of a row.
+
+The pass sequencer registers its reads, its items and its take of the tile
+header, so the queue sees a read one cycle after the pass decides on it. A
+pair is therefore issued when the queue will hold at least two words in the
+next cycle, counting the read still in the register and the word arriving in
+this one, which keeps one pair per cycle.
 
 The weight stage is 18 cycles deep in each lane and never stalls. It forms
 the tap sums and scaled values, then ``d`` and ``V`` with the product
@@ -401,7 +409,9 @@ way to the RAM replaces the read data. The drain reads a finished half
 only while the output FIFO has room for every read in flight. The next
 tile's first pass may write into a half that is still draining, as long as
 it stays behind the drain reads. The output FIFO is a ``tcn_fifo_ram`` and
-passes one pair per cycle.
+passes one pair per cycle. The statistics take their snapshot of a half one
+cycle after its rectangle leaves, and the vectors of the job's alternates are
+selected as the tile is captured.
 
 The word queue (four entries of 576 bits), the tap registers, the two
 header FIFOs, the statistics sums and the pipeline registers of the weight
