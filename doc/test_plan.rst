@@ -29,8 +29,12 @@ RTL.
    * - ``unit/ingress_wr_arb``
      - The ingress write arbiter between the raw and pyramid clients and a
        write master model that writes bursts of its own and has random
-       buffer space. Requests and beats are compared with the clients'
-       queues, and ``raw_done`` with the last raw burst of a job. A request
+       buffer space. Every request taken from a client must reach the
+       master unchanged and in order, every beat the master takes is
+       compared with the beats of that request, and no client beat may be
+       taken before its request. ``raw_done`` is compared with the last raw
+       burst of a job, and the pending pyramid request and the next value
+       of the burst flag are checked in every cycle. A request
        offered while the master is busy must stay offered and unchanged
        through a halt that starts 1 to 6 cycles later, until the master
        takes it, and no new request may be offered in a halt. 200,000 random

@@ -32,50 +32,69 @@ module tb_ingress_wr_arb;
   tcn_wdat_t                   dat;
   logic                        raw_done;
   logic            [TAG_W-1:0] raw_done_tag;
+  logic                        py_pending;
+  logic            [TAG_W-1:0] py_pending_tag;
   logic                        burst_open;
+  logic                        burst_open_d;
   logic                        idle;
 
   always #5 clk = ~clk;
 
   tcn_ingress_wr_arb u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .flush_i        (flush),
-      .halt_i         (halt),
-      .raw_req_valid_i(raw_req_valid),
-      .raw_req_ready_o(raw_req_ready),
-      .raw_req_i      (raw_req),
-      .raw_dat_valid_i(raw_dat_valid),
-      .raw_dat_ready_o(raw_dat_ready),
-      .raw_dat_i      (raw_dat),
-      .py_req_valid_i (py_req_valid),
-      .py_req_ready_o (py_req_ready),
-      .py_req_i       (py_req),
-      .py_dat_valid_i (py_dat_valid),
-      .py_dat_ready_o (py_dat_ready),
-      .py_dat_i       (py_dat),
-      .req_valid_o    (req_valid),
-      .req_ready_i    (req_ready),
-      .req_o          (req),
-      .dat_valid_o    (dat_valid),
-      .dat_ready_i    (dat_ready),
-      .dat_o          (dat),
-      .raw_done_o     (raw_done),
-      .raw_done_tag_o (raw_done_tag),
-      .burst_open_o   (burst_open),
-      .idle_o         (idle)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .flush_i         (flush),
+      .halt_i          (halt),
+      .raw_req_valid_i (raw_req_valid),
+      .raw_req_ready_o (raw_req_ready),
+      .raw_req_i       (raw_req),
+      .raw_dat_valid_i (raw_dat_valid),
+      .raw_dat_ready_o (raw_dat_ready),
+      .raw_dat_i       (raw_dat),
+      .py_req_valid_i  (py_req_valid),
+      .py_req_ready_o  (py_req_ready),
+      .py_req_i        (py_req),
+      .py_dat_valid_i  (py_dat_valid),
+      .py_dat_ready_o  (py_dat_ready),
+      .py_dat_i        (py_dat),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready),
+      .req_o           (req),
+      .dat_valid_o     (dat_valid),
+      .dat_ready_i     (dat_ready),
+      .dat_o           (dat),
+      .raw_done_o      (raw_done),
+      .raw_done_tag_o  (raw_done_tag),
+      .py_pending_o    (py_pending),
+      .py_pending_tag_o(py_pending_tag),
+      .burst_open_o    (burst_open),
+      .burst_open_d_o  (burst_open_d),
+      .idle_o          (idle)
   );
 
+  typedef struct {
+    bit              pyramid;
+    tcn_in_raw_req_t burst;
+    tcn_wdat_t       beats[$];
+  } claim_t;
+
   // client queues, every burst fully buffered as the real clients keep it
-  tcn_in_raw_req_t             raw_reqs             [$];
-  tcn_wdat_t                   raw_beats            [$];
-  tcn_wreq_t                   py_reqs              [$];
-  tcn_wdat_t                   py_beats             [$];
+  tcn_in_raw_req_t             raw_reqs              [$];
+  tcn_wdat_t                   raw_beats             [$];
+  tcn_wreq_t                   py_reqs               [$];
+  tcn_wdat_t                   py_beats              [$];
+
+  // bursts taken from a client and not yet by the master, and each client's beats in order
+  claim_t                      claims                [$];
+  tcn_wdat_t                   raw_stream            [$];
+  tcn_wdat_t                   py_stream             [$];
+  int unsigned                 raw_beats_claimed = 0;
+  int unsigned                 py_beats_claimed = 0;
 
   // write master model
   int unsigned                 other_left = 0;
   int unsigned                 beats_owed = 0;
-  tcn_wdat_t                   expect_beats         [$];
+  tcn_wdat_t                   expect_beats          [$];
   int unsigned                 space_pct = 70;
   int unsigned                 other_pct = 10;
   int unsigned                 new_pct = 20;
@@ -86,6 +105,7 @@ module tb_ingress_wr_arb;
   logic                        halt_seen = 1'b0;
   logic                        done_expected = 1'b0;
   logic            [TAG_W-1:0] done_tag_expected;
+  logic                        open_expected = 1'b0;
 
   int unsigned                 errors = 0;
   int unsigned                 taken = 0;
@@ -115,8 +135,13 @@ module tb_ingress_wr_arb;
       beat.data = {$urandom(), $urandom(), $urandom(), $urandom()};
       beat.strb = AXI_STRB_W'($urandom());
       beat.last = (b == beats - 1);
-      if (pyramid) py_beats.push_back(beat);
-      else raw_beats.push_back(beat);
+      if (pyramid) begin
+        py_beats.push_back(beat);
+        py_stream.push_back(beat);
+      end else begin
+        raw_beats.push_back(beat);
+        raw_stream.push_back(beat);
+      end
     end
   endfunction
 
@@ -126,6 +151,11 @@ module tb_ingress_wr_arb;
     py_reqs.delete();
     py_beats.delete();
     expect_beats.delete();
+    claims.delete();
+    raw_stream.delete();
+    py_stream.delete();
+    raw_beats_claimed = 0;
+    py_beats_claimed = 0;
     other_left    = 0;
     beats_owed    = 0;
     offer_waiting = 1'b0;
@@ -138,8 +168,12 @@ module tb_ingress_wr_arb;
     logic      dat_take;
     logic      raw_pop;
     logic      py_pop;
+    logic      raw_beat_pop;
+    logic      py_beat_pop;
     logic      space;
-    tcn_wreq_t source_req;
+    claim_t    claim;
+    bit        py_claimed;
+    tcn_wreq_t py_claimed_req;
 
     @(negedge clk);
     halt          = halt_next;
@@ -162,8 +196,10 @@ module tb_ingress_wr_arb;
 
     req_take = req_valid && req_ready;
     dat_take = dat_valid && dat_ready;
-    raw_pop  = raw_req_valid && raw_req_ready;
-    py_pop   = py_req_valid && py_req_ready;
+    raw_pop = raw_req_valid && raw_req_ready;
+    py_pop = py_req_valid && py_req_ready;
+    raw_beat_pop = raw_dat_valid && raw_dat_ready;
+    py_beat_pop = py_dat_valid && py_dat_ready;
 
     // request rules
     if (offer_waiting && !flush) begin
@@ -181,33 +217,66 @@ module tb_ingress_wr_arb;
     if ((raw_req_ready && !raw_req_valid) || (py_req_ready && !py_req_valid)) begin
       fail("client ready without a request");
     end
-    if (req_take != (raw_pop || py_pop) || (raw_pop && py_pop)) begin
-      fail("request handshake not passed to exactly one client");
+    if (raw_pop && py_pop) begin
+      fail("requests of both clients taken in one cycle");
     end
     if (req_take) begin
-      source_req = raw_pop ? raw_req.req : py_req;
-      if (req != source_req) begin
-        fail($sformatf("request %h forwarded as %h", source_req.addr, req.addr));
+      if (claims.size() == 0) begin
+        fail("request offered without a client request");
+      end else if (req != claims[0].burst.req) begin
+        fail($sformatf("request %h forwarded as %h", claims[0].burst.req.addr, req.addr));
       end
       if (beats_owed != 0) begin
         fail("request taken inside a burst");
       end
     end
 
+    // the pyramid request still held inside, which keeps its job from completing
+    py_claimed = 1'b0;
+    py_claimed_req = '0;
+    foreach (claims[i]) begin
+      if (claims[i].pyramid && !py_claimed) begin
+        py_claimed = 1'b1;
+        py_claimed_req = claims[i].burst.req;
+      end
+    end
+    if (!flush && (py_pending != py_claimed || (py_claimed && py_pending_tag != py_claimed_req.tag)))
+    begin
+      fail($sformatf(
+           "pyramid pending %0b tag %0d, expected %0b tag %0d",
+           py_pending,
+           py_pending_tag,
+           py_claimed,
+           py_claimed_req.tag
+           ));
+    end
+
+    // the burst flag and its next value
+    if (burst_open != (beats_owed != 0) || burst_open != open_expected) begin
+      fail($sformatf("burst open %0b with %0d beats owed", burst_open, beats_owed));
+    end
+    open_expected = burst_open_d && !flush;
+
     // beat rules
     if (dat_valid && (beats_owed == 0)) begin
       fail("beat offered outside a burst");
     end
-    if (dat_take != ((raw_dat_valid && raw_dat_ready) || (py_dat_valid && py_dat_ready)) ||
-        (raw_dat_ready && py_dat_ready)) begin
-      fail("beat handshake not passed to exactly one client");
+    if (raw_dat_ready && py_dat_ready) begin
+      fail("beats of both clients taken in one cycle");
+    end
+    if ((raw_beat_pop && raw_beats_claimed == 0) || (py_beat_pop && py_beats_claimed == 0)) begin
+      fail("client beat taken before its request");
     end
     if (dat_take) begin
       beats_checked++;
-      if (dat != expect_beats[0]) begin
-        fail($sformatf("beat %h expected %h", dat.data, expect_beats[0].data));
+      if (expect_beats.size() == 0) begin
+        fail("beat taken with none expected");
+      end else begin
+        if (dat != expect_beats[0]) begin
+          fail($sformatf("beat %h expected %h", dat.data, expect_beats[0].data));
+        end
+        void'(expect_beats.pop_front());
       end
-      void'(expect_beats.pop_front());
     end
 
     // completion pulse
@@ -220,24 +289,46 @@ module tb_ingress_wr_arb;
            done_tag_expected
            ));
     end
-    done_expected     = req_take && raw_pop && raw_req.job_end && !flush;
-    done_tag_expected = raw_req.req.tag;
+    done_expected = req_take && (claims.size() != 0) && !claims[0].pyramid &&
+        claims[0].burst.job_end && !flush;
+    if (req_take && (claims.size() != 0)) begin
+      done_tag_expected = claims[0].burst.req.tag;
+    end
 
     // advance the clients and the master
     if (flush) begin
       clear_all();
     end else begin
-      if (raw_pop) void'(raw_reqs.pop_front());
-      if (py_pop) void'(py_reqs.pop_front());
-      if (raw_dat_valid && raw_dat_ready) void'(raw_beats.pop_front());
-      if (py_dat_valid && py_dat_ready) void'(py_beats.pop_front());
-      if (req_take) begin
+      if (req_take && (claims.size() != 0)) begin
         taken++;
         if (halt) taken_in_halt++;
         beats_owed = int'(req.len) + 1;
-        for (int b = 0; b < beats_owed; b++) begin
-          expect_beats.push_back(raw_pop ? raw_beats[b] : py_beats[b]);
+        foreach (claims[0].beats[b]) begin
+          expect_beats.push_back(claims[0].beats[b]);
         end
+        void'(claims.pop_front());
+      end
+      if (raw_pop || py_pop) begin
+        claim.pyramid = py_pop;
+        claim.burst   = raw_pop ? raw_req : '{req: py_req, job_end: 1'b0};
+        claim.beats.delete();
+        for (int b = 0; b <= int'(claim.burst.req.len); b++) begin
+          if (py_pop) claim.beats.push_back(py_stream.pop_front());
+          else claim.beats.push_back(raw_stream.pop_front());
+        end
+        claims.push_back(claim);
+        if (py_pop) py_beats_claimed += int'(py_req.len) + 1;
+        else raw_beats_claimed += int'(raw_req.req.len) + 1;
+        if (py_pop) void'(py_reqs.pop_front());
+        else void'(raw_reqs.pop_front());
+      end
+      if (raw_beat_pop) begin
+        void'(raw_beats.pop_front());
+        if (raw_beats_claimed != 0) raw_beats_claimed--;
+      end
+      if (py_beat_pop) begin
+        void'(py_beats.pop_front());
+        if (py_beats_claimed != 0) py_beats_claimed--;
       end
       if (dat_take) begin
         beats_owed--;
@@ -311,6 +402,8 @@ module tb_ingress_wr_arb;
         step();
         add_burst(pyramid != 0);
         step(1'b1);
+        // the request reaches the offer register two cycles after its client offers it
+        step();
         for (int c = 0; c <= delay; c++) begin
           step();
         end
