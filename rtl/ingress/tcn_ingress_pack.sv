@@ -80,8 +80,9 @@ module tcn_ingress_pack
   assign tail_needed = px_i.row_last && (next_pos > PosW'(BEAT_BYTES));
 
   // the last pair of a row can fill one beat and start another, so the partial beat leaves a
-  // cycle later from the tail register, and only a pair that would also emit a beat waits for it
-  assign px_ready_o  = dat_ready_in && req_ready_in && !(tail_valid_q && pair_emits);
+  // cycle later from the tail register. The pair taken beside it opens the next row and never
+  // emits, because every row has at least MIN_SIZE / 2 pairs, so ready needs no look at the pair.
+  assign px_ready_o  = dat_ready_in && req_ready_in;
   assign px_take     = px_valid_i && px_ready_o;
 
   // beat emission

@@ -179,7 +179,8 @@ module tcn_ingress_pyramid
   );
 
   // intake control
-  assign px_ready_o = !flush_i && writers_have_space && (in_frame_q || !slot_busy_q[alloc_slot_q]);
+  // a beat taken in a flush cycle is dropped with the rest of the builder's state
+  assign px_ready_o = writers_have_space && (in_frame_q || !slot_busy_q[alloc_slot_q]);
   assign accept = px_valid_i && px_ready_o;
   assign frame_start = accept && px_first_i;
   assign take = accept && (px_first_i || in_frame_q);
