@@ -51,12 +51,19 @@ valid from that cycle until the next start. It is issued only while
 ``in_jc_ready`` is high. Ingress keeps its own copy of whatever its pipeline
 tail still needs, because the next start can follow ``in_jc_last`` at once.
 
-Ingress pulses ``in_jc_last`` in the cycle where the last beat of the job's
+Ingress pulses ``in_jc_last`` in the cycle after the last beat of the job's
 last frame (or the last padded beat) is taken, which frees the ingest stage.
-When that beat carries no ``tlast``, the line ends late and the pulse comes
-one cycle later, so that the registered frame error of that line still
-reaches the job while it is ingesting.
-It pulses ``in_jc_written`` with ``in_jc_written_tag`` when every write
+The pulse is registered like the stream events, so a frame error of that
+line, also one of a late line without ``tlast``, reaches the job while it is
+ingesting. The stream holds ``s_axis_tready_o`` low for the three cycles
+after the last beat, and a start issued on the pulse arrives in the last of
+them.
+``in_jc_ready`` and ``in_jc_idle`` are registered from the state ingress
+will have in the next cycle. The idle flags of the defect stage, the packer,
+the pyramid builder and the beat buffers enter a cycle late, so
+``in_jc_idle`` can rise one cycle after the datapath has emptied.
+
+Ingress pulses ``in_jc_written`` with ``in_jc_written_tag`` when every write
 request of that job has been handed to the write master, no earlier than the
 cycle after the last request handshake. ``in_jc_events`` carries one-cycle
 pulses of frame errors, sequence errors and dropped frames, which always
@@ -76,8 +83,10 @@ that job have their responses.
 AW, clients stop offering new bursts, the read master discards returning data
 and the write master completes owed W beats with zero strobes. A burst
 already offered when the halt starts stays offered until the writer takes
-it, which in a halt needs no buffer space, and its beats are dropped. Each unit
-raises its ``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
+it, which in a halt needs no buffer space, and its beats are dropped. The
+stream's ready is a flop that sees the halt a cycle late, so a ready that is
+low when the halt starts rises in its second cycle. Each unit raises its
+``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
 pulses once the ingress, the fetcher, the estimator and the writer are idle,
 and returns every unit to its reset state, except for configuration and
 counters held by the job controller. The merge and the denoiser are not
@@ -95,6 +104,15 @@ request handshake the client presents the beats on ``*_ow_dat`` without a gap
 until ``last``. The client never offers a burst that crosses a 4 KB boundary
 or has more than 16 beats. Ingress is the only external client; output
 rectangles and statistics are formed inside the writer.
+
+The ingress arbiter takes a burst's request from the packer or the pyramid
+builder into a register, and its beats into a two-entry buffer, before the
+request is offered to the writer. Its readies toward both sides then come
+from flops, and a stream of beats still passes at one per cycle. The builder
+reports a frame written once its last beat has entered that buffer, so a
+job's ``in_jc_written`` also waits until no pyramid request of that job is
+left in the register. The defect stage hands its pixel pairs to the packer
+and the builder through a two-entry buffer for the same reason.
 
 Fetch to merge
 --------------
@@ -582,9 +600,9 @@ clear in the cycle after a read, and the builder always has work in that
 cycle. The writers' space flags follow their buffer counts by one cycle,
 and cannot change once both counts are zero.
 
-In ingress only the stream parser, the fork between the packer and the
-pyramid, the pyramid frame list and the job completion flags run on the
-free clock.
+In ingress only the stream parser, the fork flags between the packer and
+the pyramid, the pyramid frame list, the job completion flags and the
+registered ready and idle toward the job controller run on the free clock.
 
 In the job controller only the APB decoder, the interrupt logic, the queue
 control and the halt sequence run on the free clock. The other register

@@ -41,6 +41,9 @@ module tcn_ingress_checker
     input logic       pack_room,
     input logic       pack_req_push,
     input logic       pack_req_room,
+    input logic       pack_tail,
+    input logic       pack_take,
+    input logic       pack_pair_emits,
     input logic       frame_list_push,
     input logic       frame_list_room
 );
@@ -69,9 +72,12 @@ module tcn_ingress_checker
 
   // reset, sampled on the falling edge so that a reset held from time zero has taken effect
   assert property (@(negedge clk_i)
-      !rst_ni |-> !s_axis_tready_o && !in_ow_req_valid_o && !in_ow_dat_valid_o && !in_jc_last_o
-                  && !in_jc_written_o)
+      !rst_ni |-> !in_ow_req_valid_o && !in_ow_dat_valid_o && !in_jc_last_o && !in_jc_written_o)
   else $error("ingress active during reset");
+
+  // the top masks the stream ready with reset, so the flop holds the first cycle's value
+  assert property (@(negedge clk_i) !rst_ni |-> s_axis_tready_o)
+  else $error("stream ready flop not set during reset");
 
   // stream
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -165,6 +171,10 @@ module tcn_ingress_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) pack_req_push |-> pack_req_room)
   else $error("raw request pushed into a full fifo");
 
+  // the packer's ready ignores the pair, because a pair taken beside the tail never emits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pack_tail && pack_take |-> !pack_pair_emits)
+  else $error("packed pair emits beside the row tail");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_list_push |-> frame_list_room)
   else $error("pyramid frame list overflow");
 
@@ -208,6 +218,9 @@ bind tcn_ingress tcn_ingress_checker u_checker (
     .pack_room          (u_pack.dat_ready_in),
     .pack_req_push      (u_pack.req_push),
     .pack_req_room      (u_pack.req_ready_in),
+    .pack_tail          (u_pack.tail_valid_q),
+    .pack_take          (u_pack.px_take),
+    .pack_pair_emits    (u_pack.pair_emits),
     .frame_list_push    (u_frame_list.in_valid_i),
     .frame_list_room    (frame_list_ready)
 );

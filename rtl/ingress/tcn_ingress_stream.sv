@@ -16,6 +16,7 @@ module tcn_ingress_stream
     input  logic                    start_i,
     input  tcn_job_t                job_i,
     output logic                    active_o,
+    output logic                    active_d_o,
     output logic                    job_last_o,
     output tcn_in_events_t          events_o,
     output logic                    beat_valid_o,
@@ -43,7 +44,11 @@ module tcn_ingress_stream
   logic                                       hold_valid_q;
   logic                                       hold_valid_d;
   logic           [           1:0]            settle_q;
+  logic           [           1:0]            settle_d;
   logic                                       settling;
+  logic                                       settling_d;
+  logic                                       tready_q;
+  logic                                       tready_d;
   logic                                       pad_q;
   logic                                       pad_d;
   logic                                       pad_frame_q;
@@ -58,8 +63,13 @@ module tcn_ingress_stream
   logic                                       armed_d;
   logic                                       frame_error_q;
   logic                                       frame_error_d;
-  logic                                       late_end_q;
-  logic                                       late_end;
+  logic                                       job_last;
+  logic                                       job_last_q;
+  logic                                       frame_push;
+  logic                                       frame_push_q;
+  logic                                       frame_busy;
+  tcn_in_frame_t                              frame_context;
+  tcn_in_frame_t                              frame_context_q;
   logic           [   FRAME_W-1:0]            frame_q;
   logic           [   FRAME_W-1:0]            frame_d;
   logic           [   FRAME_W-1:0]            next_frame_q;
@@ -108,14 +118,15 @@ module tcn_ingress_stream
   assign input_beat.exp_index = s_axis_tuser_i[3:1];
   assign input_beat.last      = s_axis_tlast_i;
 
-  // after a job's last beat the stream waits up to three cycles for the next start, because the
-  // job controller answers in_jc_last two cycles later and a start of frame right behind the
-  // last beat belongs to the next queued job
+  // after a job's last beat the stream waits up to three cycles for the next start, because
+  // in_jc_last leaves a cycle later, the job controller answers it two cycles after that, and a
+  // start of frame right behind the last beat belongs to the next queued job
   assign settling             = (settle_q != '0) && !job_active_q;
 
-  // ready comes from flops only, and is masked while reset is asserted
-  assign s_axis_tready_o      = rst_ni && (halt_i || (!hold_valid_q && !pad_q && !settling));
-  assign accept               = s_axis_tvalid_i && s_axis_tready_o;
+  // Ready is a flop loaded with next cycle's value, so a halt raises it one cycle late. The top
+  // masks it while reset is asserted.
+  assign s_axis_tready_o      = tready_q;
+  assign accept               = s_axis_tvalid_i && tready_q;
   assign candidate            = hold_valid_q ? hold_q : input_beat;
   assign candidate_valid      = hold_valid_q ? (!pad_q && !settling) : accept;
 
@@ -143,22 +154,25 @@ module tcn_ingress_stream
 
   // frame context
   always_comb begin
-    frame_o                 = '0;
-    frame_o.pyr.tag         = job_i.tag;
-    frame_o.pyr.region_base = region_base;
-    frame_o.pyr.width       = desc.width;
-    frame_o.pyr.height      = desc.height;
-    frame_o.pyr.gain        = desc.frame[take_index].gain;
-    frame_o.pyr.pedestal    = desc.pedestal;
-    frame_o.pyr.ceiling     = desc.ceiling;
-    frame_o.pyr.layout      = job_i.layout;
-    frame_o.bayer           = desc.bayer;
-    frame_o.defect          = desc.en.defect;
-    frame_o.pyramid         = desc.en.pyramid || desc.en.align;
-    frame_o.job_last        = ({1'b0, take_index} == desc.frames - 1'b1);
-    frame_o.threshold       = desc.defect_threshold;
-    frame_o.black           = desc.frame[take_index].black;
+    frame_context                 = '0;
+    frame_context.pyr.tag         = job_i.tag;
+    frame_context.pyr.region_base = region_base;
+    frame_context.pyr.width       = desc.width;
+    frame_context.pyr.height      = desc.height;
+    frame_context.pyr.gain        = desc.frame[take_index].gain;
+    frame_context.pyr.pedestal    = desc.pedestal;
+    frame_context.pyr.ceiling     = desc.ceiling;
+    frame_context.pyr.layout      = job_i.layout;
+    frame_context.bayer           = desc.bayer;
+    frame_context.defect          = desc.en.defect;
+    frame_context.pyramid         = desc.en.pyramid || desc.en.align;
+    frame_context.job_last        = ({1'b0, take_index} == desc.frames - 1'b1);
+    frame_context.threshold       = desc.defect_threshold;
+    frame_context.black           = desc.frame[take_index].black;
   end
+
+  // the ring sees a push one cycle late, so a start of frame right behind a push waits
+  assign frame_busy = frame_full_i || frame_push_q;
 
   // beat decision
   always_comb begin
@@ -185,9 +199,8 @@ module tcn_ingress_stream
     push           = 1'b0;
     push_px        = '0;
     push_row_last  = 1'b0;
-    late_end       = 1'b0;
-    job_last_o     = late_end_q;
-    frame_push_o   = 1'b0;
+    job_last       = 1'b0;
+    frame_push     = 1'b0;
 
     if (halt_i) begin
       hold_valid_d   = 1'b0;
@@ -211,7 +224,7 @@ module tcn_ingress_stream
           pad_frame_d  = 1'b1;
           hold_valid_d = 1'b1;
           hold_d       = candidate;
-        end else if (take && (!beat_ready_i || frame_full_i)) begin
+        end else if (take && (!beat_ready_i || frame_busy)) begin
           hold_valid_d = 1'b1;
           hold_d       = candidate;
         end else begin
@@ -221,7 +234,7 @@ module tcn_ingress_stream
           sequence_error = mismatch;
           if (take) begin
             begin_frame    = 1'b1;
-            frame_push_o   = 1'b1;
+            frame_push     = 1'b1;
             frame_d        = take_index;
             frame_active_d = 1'b1;
             frame_error_d  = 1'b0;
@@ -296,13 +309,9 @@ module tcn_ingress_stream
           if ({1'b0, frame_now} == desc.frames - 1'b1) begin
             job_active_d = 1'b0;
             armed_d      = 1'b0;
-            if (advance_pad || advance_last) begin
-              job_last_o = 1'b1;
-            end else begin
-              // in_jc_last waits a cycle after a late last line, so that its registered error
-              // still reaches the job controller while this job is ingesting
-              late_end = 1'b1;
-            end
+            // in_jc_last is registered, so the registered error of a late last line still
+            // reaches the job controller while this job is ingesting
+            job_last     = 1'b1;
           end else begin
             next_frame_d = frame_now + 1'b1;
             armed_d      = 1'b1;
@@ -329,12 +338,27 @@ module tcn_ingress_stream
       next_frame_d = '0;
       armed_d      = 1'b0;
     end
+
+    // settling and ready of the next cycle
+    if (job_last) begin
+      settle_d = 2'd3;
+    end else if (settle_q != '0) begin
+      settle_d = settle_q - 1'b1;
+    end else begin
+      settle_d = '0;
+    end
+    settling_d = (settle_d != '0) && !job_active_d;
+    tready_d   = halt_i || (!hold_valid_d && !pad_d && !settling_d);
   end
 
   assign beat_valid_o    = push;
   assign beat_o.px       = push_px;
   assign beat_o.row_last = push_row_last;
   assign active_o        = job_active_q;
+  assign active_d_o      = job_active_d && !flush_i;
+  assign job_last_o      = job_last_q;
+  assign frame_push_o    = frame_push_q;
+  assign frame_o         = frame_context_q;
   assign events_o        = events_q;
 
   // control state
@@ -342,6 +366,7 @@ module tcn_ingress_stream
     if (!rst_ni) begin
       hold_valid_q   <= 1'b0;
       settle_q       <= '0;
+      tready_q       <= 1'b1;
       pad_q          <= 1'b0;
       pad_frame_q    <= 1'b0;
       job_active_q   <= 1'b0;
@@ -349,7 +374,8 @@ module tcn_ingress_stream
       overrun_q      <= 1'b0;
       armed_q        <= 1'b0;
       frame_error_q  <= 1'b0;
-      late_end_q     <= 1'b0;
+      job_last_q     <= 1'b0;
+      frame_push_q   <= 1'b0;
       frame_q        <= '0;
       next_frame_q   <= '0;
       col_q          <= '0;
@@ -359,6 +385,7 @@ module tcn_ingress_stream
     end else if (flush_i) begin
       hold_valid_q   <= 1'b0;
       settle_q       <= '0;
+      tready_q       <= 1'b1;
       pad_q          <= 1'b0;
       pad_frame_q    <= 1'b0;
       job_active_q   <= 1'b0;
@@ -366,7 +393,8 @@ module tcn_ingress_stream
       overrun_q      <= 1'b0;
       armed_q        <= 1'b0;
       frame_error_q  <= 1'b0;
-      late_end_q     <= 1'b0;
+      job_last_q     <= 1'b0;
+      frame_push_q   <= 1'b0;
       frame_q        <= '0;
       next_frame_q   <= '0;
       col_q          <= '0;
@@ -374,12 +402,9 @@ module tcn_ingress_stream
       idle_q         <= '0;
       events_q       <= '{frame_dropped: accept && input_beat.sof, default: 1'b0};
     end else begin
-      hold_valid_q <= hold_valid_d;
-      if (job_last_o || late_end) begin
-        settle_q <= 2'd3;
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end
+      hold_valid_q            <= hold_valid_d;
+      settle_q                <= settle_d;
+      tready_q                <= tready_d;
       pad_q                   <= pad_d;
       pad_frame_q             <= pad_frame_d;
       job_active_q            <= job_active_d;
@@ -387,7 +412,8 @@ module tcn_ingress_stream
       overrun_q               <= overrun_d;
       armed_q                 <= armed_d;
       frame_error_q           <= frame_error_d;
-      late_end_q              <= late_end;
+      job_last_q              <= job_last;
+      frame_push_q            <= frame_push;
       frame_q                 <= frame_d;
       next_frame_q            <= next_frame_d;
       col_q                   <= col_d;
@@ -399,10 +425,13 @@ module tcn_ingress_stream
     end
   end
 
-  // held beat and frame base
+  // held beat and frame context
   always_ff @(posedge clk_i) begin
     if (hold_valid_d && !hold_valid_q) begin
       hold_q <= hold_d;
+    end
+    if (frame_push) begin
+      frame_context_q <= frame_context;
     end
   end
 
@@ -413,7 +442,7 @@ module tcn_ingress_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_base_q <= '0;
-    end else if (frame_push_o) begin
+    end else if (frame_push) begin
       next_base_q <= (take_index == '0) ? base_after_first : base_after_next;
     end
   end
