@@ -149,9 +149,12 @@ module tcn_tile_fetch_checker
   // reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      assert (!m_axi_arvalid_o && !m_axi_rready_o && !tf_mg_tile_valid_o && !tf_mg_win_valid_o
+      assert (!m_axi_arvalid_o && !tf_mg_tile_valid_o && !tf_mg_win_valid_o
               && !tf_me_rd_dat_valid_o && !tf_me_rd_req_ready_o)
       else $error("valid or ready high during reset");
+      // the top gates rready with rst_ni, so the unit holds it high through reset
+      assert (m_axi_rready_o)
+      else $error("rready low during reset, ahead of the top's reset gate");
     end
   end
 

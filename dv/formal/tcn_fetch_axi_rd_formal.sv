@@ -159,14 +159,77 @@ module tcn_fetch_axi_rd_formal
   logic ar_fire;
   logic r_fire;
   logic r_known;
+  logic win_take;
+  logic est_take;
   logic win_grant;
   logic est_grant;
 
   assign ar_fire   = arvalid && arready_i;
   assign r_fire    = rvalid_i && rready;
   assign r_known   = r_fire && !rstray_i;
-  assign win_grant = win_valid_q && win_req_ready;
-  assign est_grant = est_valid_q && est_req_ready;
+  assign win_take  = win_valid_q && win_req_ready;
+  assign est_take  = est_valid_q && est_req_ready;
+  assign win_grant = u_dut.grant_window;
+  assign est_grant = u_dut.grant_estimator;
+
+  // requests taken at the ports and not yet granted an id, one queue per client
+  localparam int unsigned WaitDepth = 2;
+
+  tcn_fetch_req_t       win_wait_q       [WaitDepth];
+  logic                 win_wait_head_q;
+  logic                 win_wait_tail_q;
+  logic           [1:0] win_wait_count_q;
+  tcn_fetch_req_t       win_granted;
+  tcn_rreq_t            est_wait_q       [WaitDepth];
+  logic                 est_wait_head_q;
+  logic                 est_wait_tail_q;
+  logic           [1:0] est_wait_count_q;
+  tcn_rreq_t            est_granted;
+
+  assign win_granted = win_wait_q[win_wait_head_q];
+  assign est_granted = est_wait_q[est_wait_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_wait_head_q  <= '0;
+      win_wait_tail_q  <= '0;
+      win_wait_count_q <= '0;
+      est_wait_head_q  <= '0;
+      est_wait_tail_q  <= '0;
+      est_wait_count_q <= '0;
+    end else if (flush_i) begin
+      win_wait_head_q  <= '0;
+      win_wait_tail_q  <= '0;
+      win_wait_count_q <= '0;
+      est_wait_head_q  <= '0;
+      est_wait_tail_q  <= '0;
+      est_wait_count_q <= '0;
+    end else begin
+      if (win_take) begin
+        win_wait_tail_q <= !win_wait_tail_q;
+      end
+      if (win_grant) begin
+        win_wait_head_q <= !win_wait_head_q;
+      end
+      win_wait_count_q <= win_wait_count_q + 2'(win_take) - 2'(win_grant);
+      if (est_take) begin
+        est_wait_tail_q <= !est_wait_tail_q;
+      end
+      if (est_grant) begin
+        est_wait_head_q <= !est_wait_head_q;
+      end
+      est_wait_count_q <= est_wait_count_q + 2'(est_take) - 2'(est_grant);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_take) begin
+      win_wait_q[win_wait_tail_q] <= win_req_q;
+    end
+    if (est_take) begin
+      est_wait_q[est_wait_tail_q] <= est_req_q;
+    end
+  end
 
   // requests in grant order, one list per client
   logic [BURST_LEN_W-1:0] win_len_q      [WinDepth];
@@ -225,13 +288,13 @@ module tcn_fetch_axi_rd_formal
       end
 
       if (win_grant) begin
-        win_len_q[win_tail_q]  <= win_req_q.len;
-        win_row_q[win_tail_q]  <= win_req_q.row;
-        win_ring_q[win_tail_q] <= win_req_q.ring;
+        win_len_q[win_tail_q]  <= win_granted.len;
+        win_row_q[win_tail_q]  <= win_granted.row;
+        win_ring_q[win_tail_q] <= win_granted.ring;
         win_tail_q             <= win_tail_q + 1'b1;
       end
       if (est_grant) begin
-        est_len_q[est_tail_q] <= est_req_q.len;
+        est_len_q[est_tail_q] <= est_granted.len;
         est_tail_q            <= est_tail_q + 1'b1;
       end
 
@@ -269,8 +332,8 @@ module tcn_fetch_axi_rd_formal
 
   always_ff @(posedge clk_i) begin
     if (win_grant || est_grant) begin
-      granted_addr_q <= win_grant ? win_req_q.addr : est_req_q.addr;
-      granted_len_q  <= win_grant ? win_req_q.len : est_req_q.len;
+      granted_addr_q <= win_grant ? win_granted.addr : est_granted.addr;
+      granted_len_q  <= win_grant ? win_granted.len : est_granted.len;
     end
   end
 
@@ -309,6 +372,16 @@ module tcn_fetch_axi_rd_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (rready);
+
+      // only a request taken at its port is granted an id, in the order taken
+      if (win_grant) begin
+        assert (win_wait_count_q != '0);
+      end
+      if (est_grant) begin
+        assert (est_wait_count_q != '0);
+      end
+      assert (!(win_grant && est_grant));
+      assert (win_wait_count_q <= 2'(WaitDepth) && est_wait_count_q <= 2'(WaitDepth));
 
       // ar carries the granted request on an id that is not outstanding
       if (ar_fire) begin
@@ -444,6 +517,24 @@ module tcn_fetch_axi_rd_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      // request buffers against the requests taken
+      assert (u_dut.u_win_req.count_q == win_wait_count_q);
+      assert (u_dut.u_win_req.rd_ptr_q == win_wait_head_q);
+      assert (u_dut.u_win_req.wr_ptr_q == win_wait_tail_q);
+      assert (win_wait_tail_q == (win_wait_head_q ^ win_wait_count_q[0]));
+      assert (u_dut.u_est_req.count_q == est_wait_count_q);
+      assert (u_dut.u_est_req.rd_ptr_q == est_wait_head_q);
+      assert (u_dut.u_est_req.wr_ptr_q == est_wait_tail_q);
+      assert (est_wait_tail_q == (est_wait_head_q ^ est_wait_count_q[0]));
+      for (int slot = 0; slot < WaitDepth; slot++) begin
+        if (32'(1'(1'(slot) - win_wait_head_q)) < 32'(win_wait_count_q)) begin
+          assert (u_dut.u_win_req.mem_q[slot] == win_wait_q[slot]);
+        end
+        if (32'(1'(1'(slot) - est_wait_head_q)) < 32'(est_wait_count_q)) begin
+          assert (u_dut.u_est_req.mem_q[slot] == est_wait_q[slot]);
+        end
+      end
+
       // order queues hold every allocated id once
       assert (u_dut.u_win_order.count_q <= (WinW + 1)'(AXI_IDS));
       assert (u_dut.u_est_order.count_q <= (WinW + 1)'(AXI_IDS));

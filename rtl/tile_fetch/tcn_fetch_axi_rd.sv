@@ -70,6 +70,15 @@ module tcn_fetch_axi_rd
   logic             [    AXI_ADDR_W-1:0]                 ar_addr_q;
   logic             [   BURST_LEN_W-1:0]                 ar_len_q;
 
+  // client request buffers
+  logic                                                  ready_enable_q;
+  logic                                                  win_buffer_ready;
+  logic                                                  win_valid;
+  tcn_fetch_req_t                                        win_req;
+  logic                                                  est_buffer_ready;
+  logic                                                  est_valid;
+  tcn_rreq_t                                             est_req;
+
   logic                                                  free_found;
   logic             [      AXI_ID_W-1:0]                 free_id;
   logic                                                  ar_slot_free;
@@ -118,8 +127,9 @@ module tcn_fetch_axi_rd
   tcn_axi_err_t                                          err_q;
   logic                                                  proto_err_q;
 
-  assign m_axi_rready_o = rst_ni;
-  assign r_beat         = m_axi_rvalid_i && rst_ni;
+  // the top gates rready with rst_ni
+  assign m_axi_rready_o = 1'b1;
+  assign r_beat         = m_axi_rvalid_i;
   assign r_known        = open_q[m_axi_rid_i];
   assign r_error        = m_axi_rresp_i[1];
 
@@ -135,13 +145,60 @@ module tcn_fetch_axi_rd
     end
   end
 
+  // client request buffers
+  // each client gets a two-entry buffer, so that its ready comes from flops and it can still
+  // hand over one request per cycle. the readies stay low until the first edge after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_enable_q <= 1'b0;
+    end else begin
+      ready_enable_q <= 1'b1;
+    end
+  end
+
+  assign win_req_ready_o = ready_enable_q && win_buffer_ready;
+  assign est_req_ready_o = ready_enable_q && est_buffer_ready;
+
+  // fill levels unused
+  /* verilator lint_off PINCONNECTEMPTY */
+  tcn_fifo #(
+      .T    (tcn_fetch_req_t),
+      .DEPTH(2)
+  ) u_win_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (win_req_valid_i && ready_enable_q),
+      .in_ready_o (win_buffer_ready),
+      .in_data_i  (win_req_i),
+      .out_valid_o(win_valid),
+      .out_ready_i(grant_window),
+      .out_data_o (win_req),
+      .count_o    ()
+  );
+
+  tcn_fifo #(
+      .T    (tcn_rreq_t),
+      .DEPTH(2)
+  ) u_est_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (est_req_valid_i && ready_enable_q),
+      .in_ready_o (est_buffer_ready),
+      .in_data_i  (est_req_i),
+      .out_valid_o(est_valid),
+      .out_ready_i(grant_estimator),
+      .out_data_o (est_req),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // request arbitration
   assign ar_slot_free = !ar_valid_q || m_axi_arready_i;
-  assign issue = ar_slot_free && free_found && !halt_i && (win_req_valid_i || est_req_valid_i);
-  assign grant_estimator = issue && est_req_valid_i && (prefer_estimator_q || !win_req_valid_i);
+  assign issue = ar_slot_free && free_found && !halt_i && (win_valid || est_valid);
+  assign grant_estimator = issue && est_valid && (prefer_estimator_q || !win_valid);
   assign grant_window = issue && !grant_estimator;
-  assign win_req_ready_o = grant_window;
-  assign est_req_ready_o = grant_estimator;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +211,7 @@ module tcn_fetch_axi_rd
       if (ar_slot_free) begin
         ar_valid_q <= issue;
       end
-      if (issue && win_req_valid_i && est_req_valid_i) begin
+      if (issue && win_valid && est_valid) begin
         prefer_estimator_q <= grant_window;
       end
     end
@@ -163,8 +220,8 @@ module tcn_fetch_axi_rd
   always_ff @(posedge clk_i) begin
     if (issue) begin
       ar_id_q   <= free_id;
-      ar_addr_q <= grant_window ? win_req_i.addr : est_req_i.addr;
-      ar_len_q  <= grant_window ? win_req_i.len : est_req_i.len;
+      ar_addr_q <= grant_window ? win_req.addr : est_req.addr;
+      ar_len_q  <= grant_window ? win_req.len : est_req.len;
     end
   end
 
@@ -227,7 +284,7 @@ module tcn_fetch_axi_rd
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      burst_addr_q[free_id] <= grant_window ? win_req_i.addr : est_req_i.addr;
+      burst_addr_q[free_id] <= grant_window ? win_req.addr : est_req.addr;
     end
   end
 
@@ -250,12 +307,12 @@ module tcn_fetch_axi_rd
   // order queues
   assign win_order_in = '{
           id: free_id,
-          len: win_req_i.len,
-          row: win_req_i.row,
-          ring: win_req_i.ring,
-          row_end: win_req_i.row_end
+          len: win_req.len,
+          row: win_req.row,
+          ring: win_req.ring,
+          row_end: win_req.row_end
       };
-  assign est_order_in = '{id: free_id, len: est_req_i.len};
+  assign est_order_in = '{id: free_id, len: est_req.len};
 
   // an order queue holds one entry per ID, so it never fills.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -412,10 +469,13 @@ module tcn_fetch_axi_rd
     end
   end
 
-  assign err_valid_o   = err_valid_q;
-  assign err_o         = err_q;
-  assign proto_err_o   = proto_err_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+  assign proto_err_o = proto_err_q;
   assign outstanding_o = ar_valid_q || (open_q != '0);
-  assign allocated_o   = (allocated_q != '0) || win_read_q || est_read_q || est_dat_valid_o;
+
+  // a buffered request counts, so that the clock gate stays open until it is granted
+  assign allocated_o = (allocated_q != '0) || win_valid || est_valid || win_read_q || est_read_q ||
+                       est_dat_valid_o;
 
 endmodule

@@ -148,6 +148,9 @@ module tcn_fetch_sched
   logic      [WindowCountW-1:0]                   pending_q;
   logic                                           window_room;
   logic                                           row_room;
+  logic                                           row_room_q;
+  logic      [      SLOT_W-1:0]                   slot_next;
+  logic      [WindowCountW-1:0]                   pending_next;
   logic                                           cmd_push;
 
   logic                                           tile_push;
@@ -262,14 +265,39 @@ module tcn_fetch_sched
   // the window of this frame one tile back must have left the store, or at
   // least the rows that the next burst refills.
   assign window_room = (32'(pending_q) <= 32'(frames_q));
-  assign row_room = (32'(pending_q) < 32'(frames_q)) || (slot_q < free_slots_i);
+
+  // the row room is registered from the next slot and window count, so free_slots_i is one
+  // cycle old where it is used. that is safe, because the slots the window has released only
+  // grow until it leaves that window, which then lowers the window count.
+  always_comb begin
+    slot_next = slot_q;
+    if (state_q == StGeometry4 && window_room) begin
+      slot_next = '0;
+    end else if (req_valid_o && req_ready_i && !page_split) begin
+      slot_next = slot_q + 1'b1;
+    end
+  end
+
+  assign pending_next = (cmd_push == win_done_i) ? pending_q
+                        : cmd_push ? pending_q + 1'b1 : pending_q - 1'b1;
+  assign row_room = (32'(pending_next) < 32'(frames_q)) || (slot_next < free_slots_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_room_q <= 1'b0;
+    end else if (flush_i) begin
+      row_room_q <= 1'b0;
+    end else begin
+      row_room_q <= row_room;
+    end
+  end
 
   // row bursts, split at 4 KB pages
   assign burst_addr = row_addr_q + AXI_ADDR_W'({burst_offset_q, 4'b0});
   assign page_left = PageW'(PageBeats) - PageW'(burst_addr[11:4]);
   assign page_split = (PageW'(burst_remaining_q) > page_left);
   assign burst_beats = page_split ? RunW'(page_left) : burst_remaining_q;
-  assign req_valid_o = (state_q == StRows) && row_room;
+  assign req_valid_o = (state_q == StRows) && row_room_q;
   assign req_o = '{
           addr: burst_addr,
           len: BURST_LEN_W'(burst_beats - 1'b1),

@@ -59,6 +59,7 @@ module tcn_fetch_window
   logic                                                                            read;
   logic                                                                            row_end;
   logic                                                                            window_end;
+  logic                                                                            done_q;
   logic                                                                            data_ready;
   logic           [             STORE_ADDR_W-1:0]                                  store_raddr;
   logic           [               AXI_DATA_W-1:0]                                  store_rdata;
@@ -131,7 +132,19 @@ module tcn_fetch_window
   assign row_end = read && (beat_q == cmd_q.beats);
   assign window_end = row_end && (row_q == SLOT_W'(WIN - 1));
   assign store_raddr = {row_id, RING_W'(cmd_q.ring + RING_W'(beat_q))};
-  assign done_o = window_end;
+
+  // done follows the last read by a cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else if (flush_i) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= window_end;
+    end
+  end
+
+  assign done_o = done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

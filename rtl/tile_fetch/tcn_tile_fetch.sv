@@ -81,7 +81,8 @@ module tcn_tile_fetch
       .clk_o    (clk_gated)
   );
 
-  logic                              start;
+  logic                              start_q;
+  logic                              idle_q;
   logic           [       TAG_W-1:0] tag_q;
   tcn_fetch_job_t                    job;
 
@@ -107,8 +108,15 @@ module tcn_tile_fetch
   logic                              outstanding;
   logic                              allocated;
 
-  // a new job is taken only when the previous one has left the unit
-  assign start = jc_mg_start_i && !sched_busy;
+  // a new job is taken only when the previous one has left the unit. the job stays on
+  // jc_mg_job_i until the next start, so the registered start still finds it there.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= jc_mg_start_i && !sched_busy && !jc_all_flush_i;
+    end
+  end
 
   assign job = '{
           width: jc_mg_job_i.desc.width,
@@ -124,7 +132,7 @@ module tcn_tile_fetch
       };
 
   always_ff @(posedge clk_gated) begin
-    if (start) begin
+    if (start_q) begin
       tag_q <= jc_mg_job_i.tag;
     end
   end
@@ -133,7 +141,7 @@ module tcn_tile_fetch
       .clk_i       (clk_gated),
       .rst_ni      (rst_ni),
       .flush_i     (jc_all_flush_i),
-      .start_i     (start),
+      .start_i     (start_q),
       .job_i       (job),
       .vec_valid_i (me_tf_vec_valid_i),
       .vec_ready_o (tf_me_vec_ready_o),
@@ -216,7 +224,7 @@ module tcn_tile_fetch
       .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
       .flush_i      (jc_all_flush_i),
-      .start_i      (start),
+      .start_i      (start_q),
       .width_i      (jc_mg_job_i.desc.width),
       .height_i     (jc_mg_job_i.desc.height),
       .cmd_valid_i  (queued_cmd_valid),
@@ -234,14 +242,24 @@ module tcn_tile_fetch
       .busy_o       (window_busy)
   );
 
-  // during a halt the pending windows are abandoned, so only the bus counts.
-  assign tf_jc_idle_o = !outstanding
-                        && (jc_all_halt_i
-                            || (!sched_busy && !window_busy && !queued_cmd_valid && !allocated
-                                && !tf_mg_tile_valid_o));
+  // during a halt the pending windows are abandoned, so only the bus counts. the flag is
+  // registered, and the unit is idle after a flush.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= jc_all_flush_i
+                || (!outstanding
+                    && (jc_all_halt_i
+                        || (!sched_busy && !window_busy && !queued_cmd_valid && !allocated
+                            && !tf_mg_tile_valid_o)));
+    end
+  end
+
+  assign tf_jc_idle_o = idle_q;
 
   // work in the unit, or a transfer that can arrive on its ports
-  assign unit_busy = jc_mg_start_i || jc_all_flush_i || jc_all_halt_i || me_tf_vec_valid_i ||
+  assign unit_busy = jc_mg_start_i || start_q || jc_all_flush_i || jc_all_halt_i || me_tf_vec_valid_i ||
                      me_tf_rd_req_valid_i || m_axi_rvalid_i || m_axi_arvalid_o ||
                      tf_me_rd_dat_valid_o || tf_mg_win_valid_o || outstanding || sched_busy ||
                      window_busy || queued_cmd_valid || allocated || tf_mg_tile_valid_o;

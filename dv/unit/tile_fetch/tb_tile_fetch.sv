@@ -737,9 +737,10 @@ module tb_tile_fetch;
       slave_active = 1'b0;
       rst_ni <= 1'b0;
       repeat (5) @(posedge clk);
-      if (m_axi_rready || m_axi_arvalid || tf_mg_win_valid || tf_mg_tile_valid || tf_me_rd_dat_valid) begin
+      if (m_axi_arvalid || tf_mg_win_valid || tf_mg_tile_valid || tf_me_rd_dat_valid || tf_me_rd_req_ready) begin
         fail("valid or ready high during reset");
       end
+      if (!m_axi_rready) fail("rready low during reset, ahead of the top's reset gate");
       est_expected.delete();
       est_beat = 0;
       expected_errors.delete();
@@ -863,9 +864,10 @@ module tb_tile_fetch;
     merge_active = 1'b0;
     cfg = base_cfg("reset", 64, 64, 2, 1);
     repeat (5) @(posedge clk);
-    if (m_axi_rready || m_axi_arvalid || tf_mg_win_valid || tf_mg_tile_valid) begin
+    if (m_axi_arvalid || tf_mg_win_valid || tf_mg_tile_valid || tf_me_rd_req_ready) begin
       fail("valid or ready high during reset");
     end
+    if (!m_axi_rready) fail("rready low during reset, ahead of the top's reset gate");
     rst_ni <= 1'b1;
     @(posedge clk);
     if (!m_axi_rready) fail("rready low after reset");
