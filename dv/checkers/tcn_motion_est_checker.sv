@@ -73,8 +73,10 @@ module tcn_motion_est_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       me_tf_rd_req_valid_o |-> last_byte[AXI_ADDR_W-1:12] == me_tf_rd_req_o.addr[AXI_ADDR_W-1:12]);
 
+  // the reader registers the halt, so its request drops in the second cycle of a halt
   req_not_halted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) jc_all_halt_i |-> !me_tf_rd_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jc_all_halt_i ##1 jc_all_halt_i |-> !me_tf_rd_req_valid_o);
 
   req_only_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) me_tf_rd_req_valid_o |-> sched_busy_i);

@@ -58,6 +58,7 @@ module tcn_me_reader
 
   state_e state_q;
   tcn_me_load_t load_q;
+  logic halt_q;
 
   // window geometry
   logic signed [COORD_W-1:0] col_min_q;
@@ -306,7 +307,17 @@ module tcn_me_reader
   assign split = !second_q && (page_room < fetch_beats_q);
   assign first_beats = split ? page_room : fetch_beats_q;
 
-  assign me_tf_rd_req_valid_o = (state_q == StIssue) && !halt_i;
+  // the halt is registered before it withdraws the request, so a request can still be taken
+  // in the first cycle of a halt. the fetcher then never issues it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else begin
+      halt_q <= halt_i;
+    end
+  end
+
+  assign me_tf_rd_req_valid_o = (state_q == StIssue) && !halt_q;
   assign me_tf_rd_req_o.addr = second_q ? row_addr_q + AXI_ADDR_W'({page_room, 4'd0}) : row_addr_q;
   assign me_tf_rd_req_o.len   = second_q ? BURST_LEN_W'(fetch_beats_q - page_room - 1'b1)
                                          : BURST_LEN_W'(first_beats - 1'b1);
@@ -442,6 +453,6 @@ module tcn_me_reader
   assign done_o       = extract_q && (extract_row_q == load_q.rows - 1'b1);
 
   // data of a halted job is dropped by the fetcher, so only the bus is waited for.
-  assign idle_o       = halt_i || ((state_q == StIdle) && (in_flight_q == '0));
+  assign idle_o       = halt_q || ((state_q == StIdle) && (in_flight_q == '0));
 
 endmodule

@@ -52,7 +52,8 @@ module tcn_motion_est
       .clk_o    (clk_gated)
   );
 
-  logic start;
+  logic start_q;
+  logic idle_q;
   logic sched_busy;
   logic search_ready;
   logic reader_idle;
@@ -78,14 +79,21 @@ module tcn_motion_est
   tcn_vec_t [MAX_FRAMES-1:0] vec;
   logic [$clog2(VecDepth+1)-1:0] vec_count;
 
-  // a job without ALIGN leaves the estimator untouched
-  assign start = jc_mg_start_i && jc_mg_job_i.desc.en.align && !sched_busy;
+  // a job without ALIGN leaves the estimator untouched. the job stays on jc_mg_job_i until
+  // the next start, so the registered start still finds it there.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= jc_mg_start_i && jc_mg_job_i.desc.en.align && !sched_busy && !jc_all_flush_i;
+    end
+  end
 
   tcn_me_sched u_sched (
       .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .flush_i       (jc_all_flush_i),
-      .start_i       (start),
+      .start_i       (start_q),
       .jc_mg_job_i   (jc_mg_job_i),
       .load_valid_o  (load_valid),
       .load_ready_i  (load_ready),
@@ -107,7 +115,7 @@ module tcn_motion_est
       .rst_ni              (rst_ni),
       .flush_i             (jc_all_flush_i),
       .halt_i              (jc_all_halt_i),
-      .start_i             (start),
+      .start_i             (start_q),
       .load_valid_i        (load_valid),
       .load_ready_o        (load_ready),
       .load_i              (load),
@@ -160,12 +168,22 @@ module tcn_motion_est
       .count_o    (vec_count)
   );
 
-  // during a halt the job is abandoned, so only the bus counts.
-  assign me_jc_idle_o = reader_idle
-                        && (jc_all_halt_i || (!sched_busy && search_ready && (vec_count == '0)));
+  // during a halt the job is abandoned, so only the bus counts. the flag is registered, and
+  // the unit is idle after a flush.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= jc_all_flush_i
+                || (reader_idle
+                    && (jc_all_halt_i || (!sched_busy && search_ready && (vec_count == '0))));
+    end
+  end
+
+  assign me_jc_idle_o = idle_q;
 
   // work in the unit, or a transfer that can arrive on its ports
-  assign unit_busy = jc_mg_start_i || jc_all_flush_i || jc_all_halt_i || tf_me_rd_dat_valid_i ||
+  assign unit_busy = jc_mg_start_i || start_q || jc_all_flush_i || jc_all_halt_i || tf_me_rd_dat_valid_i ||
                      me_tf_rd_req_valid_o || me_tf_vec_valid_o || !reader_idle || sched_busy ||
                      !search_ready || (vec_count != '0);
 
