@@ -68,16 +68,22 @@ accepted by the write master and has not had its response. The merge of job
 ``ow_jc_pending[t]`` is low.
 
 ``jc_mg_start`` pulses when the merge stage starts a job, with ``jc_mg_job``
-valid from that cycle until the next start. ``ow_jc_done`` pulses once the
-last output rectangle and, with statistics on, the last statistics record of
-that job have their responses.
+valid from that cycle until the next start. The fetcher and the estimator
+register the pulse and start the job one cycle later. ``ow_jc_done`` pulses
+once the last output rectangle and, with statistics on, the last statistics
+record of that job have their responses.
 
 ``jc_all_halt`` is high during a halt. The masters then issue no new AR or
 AW, clients stop offering new bursts, the read master discards returning data
 and the write master completes owed W beats with zero strobes. A burst
 already offered when the halt starts stays offered until the writer takes
-it, which in a halt needs no buffer space, and its beats are dropped. Each unit
-raises its ``*_jc_idle`` when it has nothing outstanding. ``jc_all_flush``
+it, which in a halt needs no buffer space, and its beats are dropped. The
+estimator registers the halt, so a read request it offers when the halt starts
+can still be taken in that cycle. The read master takes the requests of each
+client into a two-entry buffer, keeps such a request there and never issues
+it. Each unit raises its ``*_jc_idle`` when it has
+nothing outstanding. The flags of the fetcher and the estimator are
+registered and follow by one cycle. ``jc_all_flush``
 pulses once the ingress, the fetcher, the estimator and the writer are idle,
 and returns every unit to its reset state, except for configuration and
 counters held by the job controller. The merge and the denoiser are not
