@@ -118,9 +118,10 @@ accepted by the write master and has not had its response. The merge of job
 ``ow_jc_pending[t]`` is low.
 
 ``jc_mg_start`` pulses when the merge stage starts a job, with ``jc_mg_job``
-valid from that cycle until the next start. ``ow_jc_done`` pulses once the
-last output rectangle and, with statistics on, the last statistics record of
-that job have their responses.
+valid from that cycle until the next start. The fetcher and the estimator
+register the pulse and start the job one cycle later. ``ow_jc_done`` pulses
+once the last output rectangle and, with statistics on, the last statistics
+record of that job have their responses.
 
 ``jc_all_halt`` is high during a halt. The masters then issue no new AR or
 AW, clients stop offering new bursts, the read master discards returning
@@ -129,16 +130,19 @@ already offered when the halt starts stays offered until the writer takes
 it, and its beats are dropped. The writer takes the halt for its grant from
 a register, so from the second cycle of a halt the grant needs no buffer
 space. The stream's ready is a flop that also sees the halt a cycle late, so
-a ready that is low when the halt starts rises in its second cycle. Each
-unit raises its ``*_jc_idle`` when it has nothing outstanding.
-``jc_all_flush`` pulses once the ingress, the fetcher, the estimator and the
-writer are idle, and returns every unit to its reset state, except for
-configuration and counters held by the job controller. The merge and the
-denoiser are not waited for, because they hold no bus transfer and stall
-once the fetcher drops their windows. The flush resets them where they
-stopped. Their idle flags are registered and follow their state one cycle
-late. Errors arrive as ``*_jc_err_valid`` pulses with a ``tcn_axi_err_t``;
-stray responses as ``*_jc_proto_err`` pulses.
+a ready that is low when the halt starts rises in its second cycle. The
+estimator registers the halt, so a read request it offers when the halt
+starts can still be taken in that cycle. The read master takes the requests
+of each client into a two-entry buffer, keeps such a request there and never
+issues it. Each unit raises its ``*_jc_idle`` when it has nothing
+outstanding. The idle flags of the ingress, the fetcher, the estimator, the
+merge and the denoiser are registered and follow their state by one cycle. ``jc_all_flush`` pulses once the ingress,
+the fetcher, the estimator and the writer are idle, and returns every unit
+to its reset state, except for configuration and counters held by the job
+controller. The merge and the denoiser are not waited for, because they hold
+no bus transfer and stall once the fetcher drops their windows. The flush
+resets them where they stopped. Errors arrive as ``*_jc_err_valid`` pulses
+with a ``tcn_axi_err_t``; stray responses as ``*_jc_proto_err`` pulses.
 
 Write clients
 -------------
