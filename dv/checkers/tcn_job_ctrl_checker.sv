@@ -215,7 +215,7 @@ bind tcn_hdr_top tcn_job_ctrl_checker u_job_ctrl_checker (
     .push_result_valid(u_job_ctrl.u_regs.push_result_valid),
     .push_result_code (u_job_ctrl.u_regs.push_result_code),
     .push_accept      (u_job_ctrl.u_queue.push_accept),
-    .curve_write      (jc_ow_curve_write),
+    .curve_write      (jc_ow_curve_write && jc_ow_curve_accept),
     .curve_bank       (jc_ow_curve_bank),
     .entry_valid      (u_job_ctrl.u_queue.valid_q),
     .entry_desc       (u_job_ctrl.u_queue.entry_desc)

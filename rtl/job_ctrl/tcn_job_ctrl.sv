@@ -15,6 +15,7 @@ module tcn_job_ctrl
     output logic                  jc_apb_curve_read_o,
     output logic                  s_apb_pready_o,
     output logic                  s_apb_pslverr_o,
+    output logic                  jc_ow_curve_accept_o,
     output logic                  irq_o,
 
     output logic                       jc_in_start_o,
@@ -36,6 +37,7 @@ module tcn_job_ctrl
     input logic                   ow_jc_idle_i,
     input logic                   tf_jc_idle_i,
     input logic                   mg_jc_idle_i,
+    input logic                   dn_jc_idle_i,
     input logic                   me_jc_idle_i,
 
     input logic         tf_jc_err_valid_i,
@@ -80,7 +82,10 @@ module tcn_job_ctrl
 
   // a halt does not wait for the merge, which the flush resets where it stalled
   logic unused_merge_idle;
-  assign unused_merge_idle = mg_jc_idle_i;
+  assign unused_merge_idle = mg_jc_idle_i && dn_jc_idle_i;
+
+  // an access cycle answered without an error, which applies a curve bank write
+  assign jc_ow_curve_accept_o = s_apb_pready_o && !s_apb_pslverr_o;
 
   tcn_job_regs u_regs (
       .clk_i                    (clk_i),

@@ -21,6 +21,7 @@ module tcn_out_write
 
     // curve banks
     input  logic                        jc_ow_curve_write_i,
+    input  logic                        jc_ow_curve_accept_i,
     input  logic                        jc_ow_curve_read_i,
     input  logic                        jc_ow_curve_bank_i,
     input  logic [7:0]                  jc_ow_curve_word_i,
@@ -151,11 +152,15 @@ module tcn_out_write
       ? {32'd0, 2'd0, curve_out_px[1], 2'd0, curve_out_px[0]}
       : {12'd0, dn_ow_px_i.px[1], 12'd0, dn_ow_px_i.px[0]};
 
+  // a bank write applies once the job controller answers the access without an error
+  logic curve_write;
+  assign curve_write = jc_ow_curve_write_i && jc_ow_curve_accept_i;
+
   tcn_out_curve u_curve (
       .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
       .flush_i    (jc_all_flush_i),
-      .write_i    (jc_ow_curve_write_i),
+      .write_i    (curve_write),
       .read_i     (jc_ow_curve_read_i),
       .bank_i     (jc_ow_curve_bank_i),
       .word_i     (jc_ow_curve_word_i),

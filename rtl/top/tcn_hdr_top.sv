@@ -96,6 +96,7 @@ module tcn_hdr_top
   tcn_axi_err_t            ow_jc_err;
   logic                    ow_jc_proto_err;
   logic                    jc_ow_curve_write;
+  logic                    jc_ow_curve_accept;
   logic                    jc_ow_curve_read;
   logic                    jc_ow_curve_bank;
   logic [7:0]              jc_ow_curve_word;
@@ -171,6 +172,7 @@ module tcn_hdr_top
     .jc_apb_curve_read_o  (jc_apb_curve_read),
     .s_apb_pready_o       (s_apb_pready_o),
     .s_apb_pslverr_o      (s_apb_pslverr_o),
+    .jc_ow_curve_accept_o (jc_ow_curve_accept),
     .irq_o                (irq_o),
     .jc_in_start_o        (jc_in_start),
     .jc_in_job_o          (jc_in_job),
@@ -188,7 +190,8 @@ module tcn_hdr_top
     .ow_jc_done_i         (ow_jc_done),
     .ow_jc_idle_i         (ow_jc_idle),
     .tf_jc_idle_i         (tf_jc_idle),
-    .mg_jc_idle_i         (mg_jc_idle && dn_jc_idle),
+    .mg_jc_idle_i         (mg_jc_idle),
+    .dn_jc_idle_i         (dn_jc_idle),
     .me_jc_idle_i         (me_jc_idle),
     .tf_jc_err_valid_i    (tf_jc_err_valid),
     .tf_jc_err_i          (tf_jc_err),
@@ -201,13 +204,13 @@ module tcn_hdr_top
   // A curve bank is read in the setup phase and its word is returned in the first access
   // cycle, so the decode and the read data mux sit here between the block ports and the
   // units. A write is applied in the access cycle that the job controller answers without
-  // an error.
+  // an error, which the output writer checks itself, so that no path runs from one unit
+  // through this logic to another.
   assign jc_ow_curve_read  = s_apb_psel_i && !s_apb_penable_i && !s_apb_pwrite_i
                              && s_apb_paddr_i[CurveRegionBit]
                              && (jc_ow_curve_word < CurveWords);
   assign jc_ow_curve_write = s_apb_psel_i && s_apb_penable_i && s_apb_pwrite_i
-                             && s_apb_paddr_i[CurveRegionBit]
-                             && s_apb_pready_o && !s_apb_pslverr_o;
+                             && s_apb_paddr_i[CurveRegionBit];
   assign jc_ow_curve_bank  = s_apb_paddr_i[CurveBankBit];
   assign jc_ow_curve_word  = s_apb_paddr_i[CurveWordBit+:CurveWordW];
   assign jc_ow_curve_data[0] = s_apb_pwdata_i[CURVE_OUT_W-1:0];
@@ -369,6 +372,7 @@ module tcn_hdr_top
     .ow_jc_err_o         (ow_jc_err),
     .ow_jc_proto_err_o   (ow_jc_proto_err),
     .jc_ow_curve_write_i (jc_ow_curve_write),
+    .jc_ow_curve_accept_i(jc_ow_curve_accept),
     .jc_ow_curve_read_i  (jc_ow_curve_read),
     .jc_ow_curve_bank_i  (jc_ow_curve_bank),
     .jc_ow_curve_word_i  (jc_ow_curve_word),
