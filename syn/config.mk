@@ -14,7 +14,6 @@ export DESIGN_NAME = $(or $(GLUE_OF),$(PART),tcn_hdr_top)
 ifneq ($(GLUE_OF),)
 export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(PNR_PARTS)))
 export SYNTH_CANONICALIZE_TCL = $(TCN_ROOT)/syn/glue.tcl
-export PRE_CTS_TCL            = $(TCN_ROOT)/syn/cts_pre.tcl
 endif
 
 # file list, following nested -f entries
@@ -68,3 +67,8 @@ export TNS_END_PERCENT  ?= 100
 # Hold is repaired on the WC netlist and came out 3 to 8 ps short at the BC corner on outputs
 # that must hold for the neighbour's minimum input delay, so it is repaired with a margin.
 export HOLD_SLACK_MARGIN ?= 20
+
+# hold repair after CTS and after global routing
+export PRE_CTS_TCL          = $(TCN_ROOT)/syn/cts_pre.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TCN_ROOT)/syn/hold_repair.tcl
+export HOLD_BUFFER_PERCENT ?= 100

@@ -1,3 +1,5 @@
+source [file join [file dirname [info script]] hold_repair.tcl]
+
 # Remove the port buffers on the gated clock outputs of a glue part before the clock tree is
 # built. Global placement buffers every output port, and CTS takes such a buffer on a clock net
 # for a tree it built itself and skips the net (CTS-0105). The clock gate would then drive every
