@@ -42,6 +42,19 @@ foreach inst [$block getInsts] {
     set cell_area [expr { $cell_area + $area }]
   }
 }
+
+# signal nets that connect two or more pins and have no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+
 set core [$block getCoreArea]
 set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
 
@@ -60,6 +73,7 @@ puts $report "unplaced_macros $unplaced"
 puts $report [format "macro_area %.1f" $macro_area]
 puts $report [format "core_area %.1f" $core_area]
 puts $report [format "utilization %.1f" [expr { 100.0 * ($cell_area + $macro_area) / $core_area }]]
+puts $report "unrouted_nets $unrouted"
 
 # timing per corner, reset recovery and removal among the checks
 foreach corner $::env(CORNERS) {

@@ -74,6 +74,8 @@ def part_row(work, part):
             misses.append(f"{key} {fields.get(key, 'missing')}")
     if number(fields, "unplaced_macros", report) != 0:
         misses.append("unplaced macros")
+    if number(fields, "unrouted_nets", report) != 0:
+        misses.append(f"{number(fields, 'unrouted_nets', report):.0f} unrouted nets")
 
     slacks = {}
     skipped = []
