@@ -60,7 +60,15 @@ CORE_UTILIZATION_tcn_ingress_wr_arb = 10
 CORE_UTILIZATION_tcn_merge_glue     = 4
 CORE_UTILIZATION_tcn_denoise_glue   = 11
 CORE_UTILIZATION_tcn_out_write_glue = 15
+
+# The glue of a block top is a few gates, so its die is sized for its ports and the power grid.
+ifneq ($(filter %_top_glue,$(PART)),)
+export DIE_AREA  = 0 0 20 20
+export CORE_AREA = 1 1 19 19
+else
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PART)),45)
+endif
+
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT  ?= 100
 

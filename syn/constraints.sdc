@@ -14,15 +14,10 @@ set io_max_delay [expr {0.5 * $clk_period}]
 set io_min_delay [expr {0.05 * $clk_period}]
 set io_min_output_delay [expr {-$io_min_delay}]
 
-# The whole block's ports face the integration, not another part, and keep its budget of 0.3 T
-# outside the block with a 130 ps hold requirement there.
-if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "tcn_hdr_top" } {
-  set io_max_delay [expr {0.3 * $clk_period}]
-  set io_min_output_delay $io_min_delay
-}
-
-# A glue part reports the black boxes that take their clock from its own logic, such as the
-# unit's clock gate, and the output port carrying that clock.
+# A glue part reports the ports that stand for pins of its black boxes, and the black boxes that
+# take their clock from its own logic, such as the unit's clock gate, with the output port
+# carrying that clock.
+set box_ports [dict create]
 set gated_boxes [dict create]
 if { [info exists ::env(REPORTS_DIR)] } {
   set glue_report [file join $::env(REPORTS_DIR) glue_ports.txt]
@@ -31,10 +26,26 @@ if { [info exists ::env(REPORTS_DIR)] } {
     foreach line [split [read $report] \n] {
       if { [lindex $line 0] eq "clock" } {
         dict set gated_boxes [lindex $line 1] [lindex $line 2]
+      } elseif { [lindex $line 0] in {input output} && [lindex $line 3] eq "of" } {
+        dict set box_ports [lindex $line 1] 1
       }
     }
     close $report
   }
+}
+
+# The ports of a whole block face the integration, not another part, and keep its budget of
+# 0.3 T outside the block with a 130 ps hold requirement there. In the glue part of a block
+# top only the ports that stand for pins of the units take the part budget.
+set block_top [expr { [info exists ::env(DESIGN_NAME)]
+                      && $::env(DESIGN_NAME) in {tcn_hdr_top tcn_ltm_top} }]
+set block_max_delay [expr {0.3 * $clk_period}]
+set block_min_output_delay $io_min_delay
+
+# a port of the block itself, not a pin of a unit in the glue part of the block top
+proc block_port { block_top box_ports port } {
+  regsub {\[[0-9]+\]$} [get_name $port] {} name
+  return [expr { $block_top && ![dict exists $box_ports $name] }]
 }
 
 # clock pins of the flops behind the gate, or of every flop when none is
@@ -65,11 +76,15 @@ proc leaf_pins { gated_boxes } {
 set reference [lindex [leaf_pins $gated_boxes] 0]
 
 foreach port [all_inputs -no_clocks] {
+  set max_delay $io_max_delay
+  if { [block_port $block_top $box_ports $port] } {
+    set max_delay $block_max_delay
+  }
   if { $reference eq {} } {
-    set_input_delay -max $io_max_delay -clock $clk_name $port
+    set_input_delay -max $max_delay -clock $clk_name $port
     set_input_delay -min $io_min_delay -clock $clk_name $port
   } else {
-    set_input_delay -max $io_max_delay -clock $clk_name -reference_pin $reference $port
+    set_input_delay -max $max_delay -clock $clk_name -reference_pin $reference $port
     set_input_delay -min $io_min_delay -clock $clk_name -reference_pin $reference $port
   }
 }
@@ -80,12 +95,18 @@ foreach port [all_outputs] {
   if { [string match *__clk_i [get_name $port]] } {
     continue
   }
+  set max_delay $io_max_delay
+  set min_delay $io_min_output_delay
+  if { [block_port $block_top $box_ports $port] } {
+    set max_delay $block_max_delay
+    set min_delay $block_min_output_delay
+  }
   if { $reference eq {} } {
-    set_output_delay -max $io_max_delay -clock $clk_name $port
-    set_output_delay -min $io_min_output_delay -clock $clk_name $port
+    set_output_delay -max $max_delay -clock $clk_name $port
+    set_output_delay -min $min_delay -clock $clk_name $port
   } else {
-    set_output_delay -max $io_max_delay -clock $clk_name -reference_pin $reference $port
-    set_output_delay -min $io_min_output_delay -clock $clk_name -reference_pin $reference $port
+    set_output_delay -max $max_delay -clock $clk_name -reference_pin $reference $port
+    set_output_delay -min $min_delay -clock $clk_name -reference_pin $reference $port
   }
 }
 

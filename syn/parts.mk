@@ -11,3 +11,7 @@ PNR_PARTS = \
 PNR_PARTS += \
   tcn_job_ctrl_glue tcn_ingress_glue tcn_motion_est_glue tcn_tile_fetch_glue tcn_merge_glue \
   tcn_denoise_glue tcn_out_write_glue
+
+# own logic of the block top
+PNR_PARTS += \
+  tcn_hdr_top_glue
