@@ -1,4 +1,4 @@
-# layout parts, least slack before placement first
+# layout parts, in any order
 PNR_PARTS = \
   tcn_ingress_stream tcn_merge_accum tcn_fetch_axi_rd tcn_merge_weight tcn_dn_threshold \
   tcn_me_reader tcn_merge_drain tcn_dn_window tcn_dn_filter tcn_ingress_pyramid \
