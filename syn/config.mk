@@ -3,23 +3,29 @@ export PLATFORM    = asap7
 TCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 include $(TCN_ROOT)/syn/parts.mk
+-include $(TCN_ROOT)/syn/ltm_parts.mk
+
+# block of the run, the merge engine unless the part is one of the tone-mapping engine
+PART ?=
+TCN_BLOCK_TOP ?= $(if $(filter $(PART),$(LTM_PNR_PARTS)),tcn_ltm_top,tcn_hdr_top)
+TCN_BLOCK_PARTS = $(if $(filter tcn_ltm_top,$(TCN_BLOCK_TOP)),$(LTM_PNR_PARTS),$(PNR_PARTS))
+TCN_BLOCK_FILES = $(if $(filter tcn_ltm_top,$(TCN_BLOCK_TOP)),rtl/tcn_ltm_syn.f,rtl/tcn_hdr_syn.f)
 
 # top of the run, the whole block unless a layout part is named
-PART ?=
 GLUE_OF = $(patsubst %_glue,%,$(filter %_glue,$(PART)))
-export DESIGN_NAME = $(or $(GLUE_OF),$(PART),tcn_hdr_top)
+export DESIGN_NAME = $(or $(GLUE_OF),$(PART),$(TCN_BLOCK_TOP))
 
 # A part named <module>_glue is the module's own logic. Every part and glue module below it is
 # a black box, whose instances synthesis replaces by ports of the part.
 ifneq ($(GLUE_OF),)
-export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(PNR_PARTS)))
+export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(TCN_BLOCK_PARTS)))
 export SYNTH_CANONICALIZE_TCL = $(TCN_ROOT)/syn/glue.tcl
 endif
 
 # file list, following nested -f entries
 tcn_files = $(if $(1),$(foreach entry,$(shell sed 's/^-f  */@/' $(TCN_ROOT)/$(1)),$(if $(filter @%,$(entry)),$(call tcn_files,$(entry:@%=%)),$(TCN_ROOT)/$(entry))))
 
-export VERILOG_FILES := $(call tcn_files,rtl/tcn_hdr_syn.f)
+export VERILOG_FILES := $(call tcn_files,$(TCN_BLOCK_FILES))
 export SDC_FILE      = $(TCN_ROOT)/syn/constraints.sdc
 
 # 1 leaves rst_ni out of timing, for runs before placement only

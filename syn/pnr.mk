@@ -1,4 +1,5 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))parts.mk
+-include $(dir $(lastword $(MAKEFILE_LIST)))ltm_parts.mk
 
 # Three runs of two threads fit the 8-core, 24 GB build machine. A part above
 # PNR_ALONE_CELLS after synthesis runs alone.
@@ -17,7 +18,7 @@ ifeq ($(PART),)
 pnr:
 	$(PYTHON) syn/pnr_run.py --work $(PNR_WORK) --jobs $(PNR_JOBS) --cores $(PNR_CORES) \
 	  --alone-cells $(PNR_ALONE_CELLS) --free-gb $(PNR_FREE_GB) --make $(MAKE) \
-	  --table "$(PYTHON) syn/pnr_table.py $(PNR_WORK)" $(PNR_PARTS)
+	  --table "$(PYTHON) syn/pnr_table.py $(PNR_WORK)" $(PNR_PARTS) $(LTM_PNR_PARTS)
 else
 pnr-synth:
 	@mkdir -p $(PNR_WORK)/$(PART)

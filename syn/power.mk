@@ -18,7 +18,7 @@ build-power-sim:
 
 # the netlist of the last make synth is reused
 $(POWER_NETLIST):
-	$(MAKE) --no-print-directory synth
+	$(MAKE) --no-print-directory synth-hdr
 
 power: build-power-sim $(POWER_NETLIST)
 	rm -rf $(POWER_WORK)/case && mkdir -p $(POWER_WORK)/case
