@@ -4,7 +4,10 @@ Implementation results
 Synthesis size
 --------------
 
-``make synth`` gives 449,112 standard cells after buffering, 60,913 of them
+``make synth`` synthesizes and times both blocks (``make synth-hdr`` and
+``make synth-ltm``), and it fails when the worst setup slack of either is
+below 0 ps. For the merge engine it gives 449,112 standard cells after
+buffering, 60,913 of them
 flops, 234 clock-gate cells and 201 RAM macros. The flat netlist keeps the
 unit in the names of flops and macros only, so logic cells are counted for
 the whole block. Flops in the table include the clock gates.
@@ -73,6 +76,13 @@ the whole block. Flops in the table include the clock gates.
      - 95
      - 61
      - 9
+
+The tone-mapping engine gives 389,410 standard cells, 335,573 of them
+logic cells, and 109 RAM macros, 98,827 um2 in all. Its worst setup slack
+is -2,841.3 ps, with 3,074 failing endpoints, all in ``u_apply``. The worst
+path goes through one net of ``u_apply.u_ring`` with a fanout of 513 and
+2,560 fF, which ``repair_design`` reports among 53 capacitance violations
+but does not buffer, so ``make synth-ltm`` fails.
 
 Power
 -----
@@ -193,15 +203,27 @@ Layout
 The block is laid out in parts with the stock flow. Every unit is larger
 than one run may be on the 8-core, 24 GB build machine next to other work
 (about 35,000 cells), so each part is a submodule of a unit or the unit
-top's own logic, listed by ``PNR_PARTS`` in ``syn/parts.mk``.
+top's own logic, listed by ``PNR_PARTS`` in ``syn/parts.mk``. The parts of
+the tone-mapping engine are listed by ``LTM_PNR_PARTS`` in
+``syn/ltm_parts.mk``, and a part in that list is synthesized from the
+engine's file list with ``tcn_ltm_top`` as its block.
 ``make pnr PART=<part>`` synthesizes, places, builds the clock tree for and
-routes one part in ``build/pnr/<part>``, then reports it. ``make pnr`` runs
-every part in turn, and ``make pnr-report`` prints one row for each part run
-so far.
+routes one part in ``build/pnr/<part>``, then reports it.
+
+``make pnr`` first synthesizes every part of both lists, six at a time,
+and then lays them out largest first by their cell count after synthesis,
+three runs of two threads at once (``PNR_JOBS`` and ``PNR_CORES``). A part
+above 40,000 cells (``PNR_ALONE_CELLS``) runs alone, with the threads of
+every job, to keep within the machine's memory. A run starts beside others
+only while 8 GB (``PNR_FREE_GB``) is available. Every part runs even when
+another fails. The log of each part is ``pnr-synth.log`` and ``pnr.log`` in
+its folder, and at the end the table of every part is printed. The target
+fails when a part fails or did not run. ``make pnr-report`` prints one row
+for each part run so far.
 
 A run takes the configuration and constraints of ``make synth`` with the
-part as the top (``PART`` sets ``DESIGN_NAME``) and the file list of the
-whole block. It uses 4 threads, a core utilization of 45%, a placement
+part as the top (``PART`` sets ``DESIGN_NAME``) and the file list of its
+block. It uses 2 threads, a core utilization of 45%, a placement
 density of 0.60 and a 2 um halo around every macro. Parts with many ports
 for their logic take a lower utilization from ``syn/config.mk``, because pin
 placement needs about 0.1 um of die edge per port. The platform's power grid
@@ -217,10 +239,23 @@ receiver assumes. A path that crosses a part combinationally from an input
 to an output gets no time under these budgets, and the wires between parts
 are timed in no run (see the known issues). The whole block's own ports
 keep the integration budget of 780 ps outside the block and a 130 ps hold
-requirement there, in ``make synth``. Every part has
+requirement there, in ``make synth`` and in the glue part of the block top.
+Every part has
 its default parameters in the block (``tcn_out_axi_wr`` is given values
 equal to its defaults), so no part needs parameters of its own. The logic of
 each unit top is a glue part of its own, described below.
+
+Hold is repaired after CTS and again after global routing, with a margin of
+20 ps. A flop that drives a port directly must hold it 130 ps after the
+reference flop's clock, but its clock-to-Q delay at the BC corner is about
+47 ps, and a BUFx2 adds only about 15 ps there. The platform leaves the
+library's hold buffers (HB1xp67 to HB4xp67) out with every other xp cell,
+so a hook of both steps (``syn/hold_repair.tcl``) allows them in the hold
+pass only, where an HB4xp67 adds about 45 ps, and lets that pass insert
+buffers up to the instance count of the part (``HOLD_BUFFER_PERCENT``). The
+setup pass runs before it without them. With BUFx2 alone and the flow's
+limit of 20% of the instances, ``tcn_out_write_glue`` and
+``tcn_ingress_pack`` stopped in the clock tree step.
 
 The constraints make ``rst_ni`` a false path only when ``RESET_UNTIMED`` is 1,
 which ``make synth`` sets because the reset net has no buffer tree before
@@ -234,7 +269,8 @@ with the router's log and the run's time. A part fails when a report or
 figure is missing or does not parse, when the worst setup or hold slack at
 the WC or BC corner is below 0 ps, in the reset port's recovery and
 removal checks as well as overall, when detailed routing leaves a DRC
-violation, when a macro is unplaced, or when ``check_power_grid`` finds an
+violation, when a signal net with two or more pins has no routed wire, when
+a macro is unplaced, or when ``check_power_grid`` finds an
 instance cut off from VDD or VSS. A part without sequential cells has no
 recovery or removal check. The report gives the count of sequential cells,
 and only when it is 0 does the table take a missing reset figure as not
@@ -270,9 +306,16 @@ a buffer on a clock net for a tree of its own and skips the net, which would
 leave the gate driving its flops without a tree. A hook of the clock tree
 step (``syn/cts_pre.tcl``) removes these buffers first. ``clk_i`` and
 ``rst_ni`` stay ports even where the glue has no flops
-(``tcn_job_ctrl_glue``). ``tcn_hdr_top`` only connects the units, so it has
-no glue part. The front end cannot black-box a module with a type parameter,
+(``tcn_job_ctrl_glue``). The front end cannot black-box a module with a type parameter,
 so ``tcn_fifo`` always stays inside.
+
+``tcn_hdr_top_glue`` holds the gates of ``tcn_hdr_top`` itself, with every
+unit black-boxed. Its ports that are ports of the block keep the block's
+integration budget, and its ports that stand for unit pins (those that
+``glue_ports.txt`` gives as bits of a box pin) take the part budget. It has
+a fixed die of 20 um by 20 um, because a die sized by the utilization of a
+few gates leaves no room for the M6 straps of the power grid. The glue of
+``tcn_ltm_top``, if it is given one, is treated the same way.
 
 ``tcn_job_queue`` (51,726 cells) is the one part above the limit, and
 ``tcn_merge_drain`` and ``tcn_me_reader`` are just at it. Four parts were
@@ -577,44 +620,44 @@ the peak of its largest step.
      - 0:38
      - 3.8
    * - tcn_ingress_wr_arb
-     - 1,098
+     - 1,073
      - 0
-     - 132
-     - 30.9%
-     - -147.3
-     - -68.5
+     - 131
+     - 30.8%
+     - -147.9
+     - -68.7
      - 77.7
-     - 17.5
+     - 10.3
      - 0
      - 0.07
-     - 0:04
+     - 0:06
      - 1.2
    * - tcn_dn_seq
-     - 1,314
+     - 1,555
      - 0
-     - 182
-     - 48.1%
-     - 648.1
-     - 862.1
-     - 19.4
-     - 48.1
+     - 208
+     - 54.8%
+     - -231.5
+     - -111.2
+     - 95.7
+     - 12.4
      - 0
-     - 0.25
-     - 0:09
-     - 2.5
+     - 0.26
+     - 0:15
+     - 1.3
    * - tcn_merge_pass
-     - 1,915
+     - 2,664
      - 0
-     - 267
-     - 54.2%
-     - 655.9
-     - 863.4
-     - 14.7
-     - 49.5
+     - 344
+     - 69.9%
+     - -312.6
+     - -143.0
+     - 103.9
+     - 14.1
      - 0
-     - 0.37
-     - 0:12
-     - 1.6
+     - 0.39
+     - 0:24
+     - 4.5
    * - tcn_out_stats
      - 2,599
      - 0
@@ -707,18 +750,18 @@ the peak of its largest step.
      - 0:13
      - 1.3
    * - tcn_out_write_glue
-     - 2,984
+     - 3,379
      - 0
-     - 315
-     - 20.8%
-     - 569.7
-     - 819.2
-     - 83.6
-     - 37.9
+     - 399
+     - 26.3%
+     - -269.4
+     - -122.5
+     - 74.4
+     - 11.8
      - 0
-     - 0.34
-     - 0:39
-     - 1.8
+     - 0.39
+     - 0:18
+     - 1.9
    * - tcn_denoise_glue
      - 8,639
      - 0
@@ -811,17 +854,25 @@ the peak of its largest step.
      - 0:25
      - 4.1
 
-Every part of the table was laid out from the current RTL. Five of them,
-``tcn_ingress_stream``, ``tcn_merge_accum``, ``tcn_fetch_sched``,
-``tcn_ingress_wr_arb`` and ``tcn_fetch_axi_rd``, were laid out under the
-port budgets described above, with a 20 ps hold margin for the second run
-of ``tcn_merge_accum``. ``tcn_merge_accum`` meets setup and hold at both
-corners. The other four fail setup on paths that cross them from an input
+Every part of the table was laid out from the current RTL. Eight of them
+were laid out under the port budgets described above.
+``tcn_ingress_stream``, ``tcn_merge_accum``, ``tcn_fetch_sched`` and
+``tcn_fetch_axi_rd`` ran before the hold buffers were allowed, with a 20 ps
+hold margin for the second run of ``tcn_merge_accum``.
+``tcn_ingress_wr_arb``, ``tcn_dn_seq``, ``tcn_merge_pass`` and
+``tcn_out_write_glue`` ran with the hold buffers and the 20 ps margin, the
+first three in one ``make pnr`` with ``PNR_JOBS=2`` and the fourth alone,
+all with ``PNR_CORES=2`` beside other work. They meet hold at both corners
+(10.3 ps to 14.1 ps at BC). ``tcn_merge_accum`` meets setup and hold at both
+corners. The other seven fail setup on paths that cross them from an input
 to an output, which the budgets give no time: ``free_slots_i`` to
 ``req_valid_o`` in ``tcn_fetch_sched``, ``job_i`` to ``beat_o``,
 ``frame_push_o`` and ``job_last_o`` in ``tcn_ingress_stream``, the client
 data to ``dat_o`` in ``tcn_ingress_wr_arb``, and ``m_axi_arready_i`` to
-``win_req_ready_o`` in ``tcn_fetch_axi_rd``. The reset figures of the
+``win_req_ready_o`` in ``tcn_fetch_axi_rd``. In the four parts run with the
+hold buffers, the worst path to every failing endpoint starts at an input
+port (196 endpoints in ``tcn_ingress_wr_arb``, 7 in ``tcn_dn_seq``, 9 in
+``tcn_merge_pass`` and 209 in ``tcn_out_write_glue``). The reset figures of the
 report take every path from ``rst_ni``, and in two parts the worst of
 them also crosses the part to an output: ``rst_ni`` to ``job_last_o`` in
 ``tcn_ingress_stream`` (-682.8 ps at WC, -311.1 ps at BC) and ``rst_ni``
@@ -829,11 +880,11 @@ to ``m_axi_rready_o`` in ``tcn_fetch_axi_rd`` (-66.6 ps and -32.3 ps).
 Their recovery and removal checks are met. ``tcn_fetch_sched`` misses
 hold at BC on outputs held for the neighbour's 130 ps, and a second run
 with the 20 ps hold margin stopped in the clock tree step at the flow's
-buffer limit, so its row is the first run. ``tcn_merge_accum``,
-``tcn_fetch_sched`` and ``tcn_ingress_wr_arb`` ran two at a time with
-``PNR_CORES=2`` beside other work. ``tcn_fetch_axi_rd`` (``PNR_CORES=4``)
+buffer limit, so its row is the first run. ``tcn_merge_accum`` and
+``tcn_fetch_sched`` ran two at a time with ``PNR_CORES=2`` beside other
+work. ``tcn_fetch_axi_rd`` (``PNR_CORES=4``)
 and ``tcn_ingress_stream`` (``PNR_CORES=2``) ran together beside ``make
-synth``. The other 16 rows were laid out under earlier budgets of 780 ps
+synth``. The other 13 rows were laid out under earlier budgets of 780 ps
 maximum on each side of a port, at the ideal edge of ``clk_i`` for every
 part but the glue parts, and bound no path between parts. The glue parts
 were timed at one of their own flops, except ``tcn_job_ctrl_glue``, which
@@ -859,6 +910,10 @@ the constraints now time every data port of a glue part against the clock
 at one of the part's own flops behind the gate, not at the ideal edge of
 ``clk_i``. With that, both parts and ``tcn_motion_est_glue`` pass with hold
 slack above 37 ps at both corners, and no minimum delay was dropped.
+A later run of ``tcn_out_write_glue`` under the budgets of half the period
+stopped in the clock tree step again, at the buffer limit with 679 BUFx2
+inserted and the worst hold slack at -40.7 ps. With the hold buffers it
+passes that step with about 350 of them.
 
 15 of the 36 parts have not been laid out: ``tcn_ingress_pyramid``,
 ``tcn_merge_weight``, ``tcn_dn_filter``, ``tcn_merge_drain``,
