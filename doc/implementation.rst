@@ -553,6 +553,12 @@ inside them (``tcn_job_queue``, 76,189 to 51,726).
      - 0
      - \-
      - passed
+   * - tcn_hdr_top_glue
+     - tcn_hdr_top
+     - 1
+     - 0
+     - \-
+     - failed
 
 Results
 ~~~~~~~
@@ -710,6 +716,19 @@ the peak of its largest step.
      - 0.17
      - 0:18
      - 1.2
+   * - tcn_hdr_top_glue
+     - 4
+     - 0
+     - 0
+     - 0.2%
+     - -83.5
+     - -38.8
+     - 72.8
+     - 36.3
+     - 0
+     - 0.00
+     - 0:05
+     - 0.9
    * - tcn_job_ctrl_glue
      - 296
      - 0
@@ -915,7 +934,16 @@ stopped in the clock tree step again, at the buffer limit with 679 BUFx2
 inserted and the worst hold slack at -40.7 ps. With the hold buffers it
 passes that step with about 350 of them.
 
-15 of the 36 parts have not been laid out: ``tcn_ingress_pyramid``,
+``tcn_hdr_top_glue`` holds the one gate of the current top, which combines
+the idle outputs of the merge and denoise units into ``mg_jc_idle_i`` of the
+job controller. It ran alone with ``PNR_CORES=2`` beside other work, meets
+hold at both corners and fails setup on that path between two units
+(-83.5 ps at WC), which the part budget gives no time. It has no sequential
+cells. A scratch copy of the top that also gates ``s_axis_tready_o`` and
+``m_axi_bready_o`` with ``rst_ni`` gave those outputs 780 ps output delays
+and 422 ps of setup slack at WC.
+
+15 of the 37 parts have not been laid out: ``tcn_ingress_pyramid``,
 ``tcn_merge_weight``, ``tcn_dn_filter``, ``tcn_merge_drain``,
 ``tcn_fetch_window``, ``tcn_me_reader``, ``tcn_dn_window``,
 ``tcn_me_search``, ``tcn_job_queue``, ``tcn_job_regs``,

@@ -1,8 +1,6 @@
-# Hold is repaired with the library's hold buffers HB1xp67 to HB4xp67, which the platform
-# leaves out with every other xp cell. At the BC corner a BUFx2 adds about 15 ps and an
-# HB4xp67 about 45 ps, and a flop that drives a port directly needs about 90 ps more to hold
-# it 130 ps with the margin. With BUFx2 alone the repair ran out of its buffer budget.
-# The hold buffers are allowed in the hold pass only, so setup repair never picks them.
+# The platform leaves out the hold buffers HB1xp67 to HB4xp67 with every other xp cell, and with
+# BUFx2 alone (about 15 ps at BC) hold repair ran out of buffers on flops that drive ports. They
+# are allowed in the hold pass only, so setup repair never picks them.
 if { [info procs tcn_repair_timing] eq {} } {
   rename repair_timing_helper tcn_repair_timing
 
