@@ -3,24 +3,29 @@ export PLATFORM    = asap7
 TCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 include $(TCN_ROOT)/syn/parts.mk
+-include $(TCN_ROOT)/syn/ltm_parts.mk
+
+# block of the run, the merge engine unless the part is one of the tone-mapping engine
+PART ?=
+TCN_BLOCK_TOP ?= $(if $(filter $(PART),$(LTM_PNR_PARTS)),tcn_ltm_top,tcn_hdr_top)
+TCN_BLOCK_PARTS = $(if $(filter tcn_ltm_top,$(TCN_BLOCK_TOP)),$(LTM_PNR_PARTS),$(PNR_PARTS))
+TCN_BLOCK_FILES = $(if $(filter tcn_ltm_top,$(TCN_BLOCK_TOP)),rtl/tcn_ltm_syn.f,rtl/tcn_hdr_syn.f)
 
 # top of the run, the whole block unless a layout part is named
-PART ?=
 GLUE_OF = $(patsubst %_glue,%,$(filter %_glue,$(PART)))
-export DESIGN_NAME = $(or $(GLUE_OF),$(PART),tcn_hdr_top)
+export DESIGN_NAME = $(or $(GLUE_OF),$(PART),$(TCN_BLOCK_TOP))
 
 # A part named <module>_glue is the module's own logic. Every part and glue module below it is
 # a black box, whose instances synthesis replaces by ports of the part.
 ifneq ($(GLUE_OF),)
-export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(PNR_PARTS)))
+export SYNTH_BLACKBOXES       = $(filter-out $(GLUE_OF),$(patsubst %_glue,%,$(TCN_BLOCK_PARTS)))
 export SYNTH_CANONICALIZE_TCL = $(TCN_ROOT)/syn/glue.tcl
-export PRE_CTS_TCL            = $(TCN_ROOT)/syn/cts_pre.tcl
 endif
 
 # file list, following nested -f entries
 tcn_files = $(if $(1),$(foreach entry,$(shell sed 's/^-f  */@/' $(TCN_ROOT)/$(1)),$(if $(filter @%,$(entry)),$(call tcn_files,$(entry:@%=%)),$(TCN_ROOT)/$(entry))))
 
-export VERILOG_FILES := $(call tcn_files,rtl/tcn_hdr_syn.f)
+export VERILOG_FILES := $(call tcn_files,$(TCN_BLOCK_FILES))
 export SDC_FILE      = $(TCN_ROOT)/syn/constraints.sdc
 
 # 1 leaves rst_ni out of timing, for runs before placement only
@@ -61,10 +66,23 @@ CORE_UTILIZATION_tcn_ingress_wr_arb = 10
 CORE_UTILIZATION_tcn_merge_glue     = 4
 CORE_UTILIZATION_tcn_denoise_glue   = 11
 CORE_UTILIZATION_tcn_out_write_glue = 15
+
+# The glue of a block top is a few gates, so its die is sized for its ports and the power grid.
+ifneq ($(filter %_top_glue,$(PART)),)
+export DIE_AREA  = 0 0 20 20
+export CORE_AREA = 1 1 19 19
+else
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(PART)),45)
+endif
+
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT  ?= 100
 
 # Hold is repaired on the WC netlist and came out 3 to 8 ps short at the BC corner on outputs
 # that must hold for the neighbour's minimum input delay, so it is repaired with a margin.
 export HOLD_SLACK_MARGIN ?= 20
+
+# hold repair after CTS and after global routing
+export PRE_CTS_TCL          = $(TCN_ROOT)/syn/cts_pre.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TCN_ROOT)/syn/hold_repair.tcl
+export HOLD_BUFFER_PERCENT ?= 100

@@ -30,3 +30,7 @@ PNR_PARTS += \
   tcn_ingress_glue \
   tcn_tile_fetch_glue \
   tcn_motion_est_glue
+
+# own logic of the block top
+PNR_PARTS += \
+  tcn_hdr_top_glue
