@@ -57,15 +57,18 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 # layout
 # Parts with many ports for their logic are sized by their pins, because the pin
-# placer needs about 0.1 um of die edge per port.
-CORE_UTILIZATION_tcn_ingress_stream = 4
-CORE_UTILIZATION_tcn_job_validate   = 10
-CORE_UTILIZATION_tcn_job_regs       = 35
-CORE_UTILIZATION_tcn_job_queue      = 25
-CORE_UTILIZATION_tcn_ingress_wr_arb = 10
-CORE_UTILIZATION_tcn_merge_glue     = 4
-CORE_UTILIZATION_tcn_denoise_glue   = 11
-CORE_UTILIZATION_tcn_out_write_glue = 15
+# placer needs about 0.1 um of die edge per port. Parts whose macros take most of the
+# area get room for the macro placer, which finds no tiling of them and their halos
+# at 45% (MPL-0003).
+CORE_UTILIZATION_tcn_job_queue       = 25
+CORE_UTILIZATION_tcn_merge_glue      = 4
+CORE_UTILIZATION_tcn_denoise_glue    = 11
+CORE_UTILIZATION_tcn_out_write_glue  = 40
+CORE_UTILIZATION_tcn_ingress_defect  = 30
+CORE_UTILIZATION_tcn_ingress_pyramid = 30
+CORE_UTILIZATION_tcn_fetch_window    = 30
+CORE_UTILIZATION_tcn_merge_window    = 30
+CORE_UTILIZATION_tcn_dn_store        = 30
 
 # The glue of a block top is a few gates, so its die is sized for its ports and the power grid.
 ifneq ($(filter %_top_glue,$(PART)),)
