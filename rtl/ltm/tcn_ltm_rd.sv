@@ -228,9 +228,10 @@ module tcn_ltm_rd
   logic r_error;
   logic r_first_error;
 
-  // ready follows reset directly, so it is high in the first cycle out of reset
-  assign m_axi_rready_o = rst_ni;
-  assign r_beat         = m_axi_rvalid_i && rst_ni;
+  // the block top gates this ready with the reset, so it is low in reset and high in the
+  // first cycle after
+  assign m_axi_rready_o = 1'b1;
+  assign r_beat         = m_axi_rvalid_i;
   assign r_known        = open_q[m_axi_rid_i];
   assign r_store        = r_beat && r_known && !received_q[m_axi_rid_i][BURST_LEN_W];
   assign r_error        = m_axi_rresp_i[1];

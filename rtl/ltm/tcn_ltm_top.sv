@@ -111,6 +111,13 @@ module tcn_ltm_top
   logic             [WR_CLIENTS-1:0]                wr_all_burst_ready;
   tcn_ltm_wburst_t  [WR_CLIENTS-1:0]                all_wr_burst;
 
+  // bus readies, held low in reset
+  logic                                             rd_top_rready;
+  logic                                             wr_top_bready;
+
+  assign m_axi_rready_o = rst_ni && rd_top_rready;
+  assign m_axi_bready_o = rst_ni && wr_top_bready;
+
   // the raw stream feeds the luma in full-resolution passes and the reconstruction's fine
   // rows in reconstruction passes; each consumer holds ready low outside its own passes
   assign all_rd_ready[RD_RAW]      = luma_rd_ready || recon_rd_fine_ready;
@@ -181,7 +188,7 @@ module tcn_ltm_top
       .m_axi_rresp_i  (m_axi_rresp_i),
       .m_axi_rlast_i  (m_axi_rlast_i),
       .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o)
+      .m_axi_rready_o (rd_top_rready)
   );
 
   tcn_ltm_luma u_luma (
@@ -309,7 +316,7 @@ module tcn_ltm_top
       .m_axi_bid_i    (m_axi_bid_i),
       .m_axi_bresp_i  (m_axi_bresp_i),
       .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o)
+      .m_axi_bready_o (wr_top_bready)
   );
 
 endmodule

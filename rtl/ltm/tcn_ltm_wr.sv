@@ -78,6 +78,18 @@ module tcn_ltm_wr
       .clk_o    (clk_gated)
   );
 
+  // the staging and the idle flag see the halt a cycle late, so that no client ready or idle
+  // output follows the halt input through logic
+  logic halt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else begin
+      halt_q <= halt_i;
+    end
+  end
+
   // client staging
   logic            [ WR_CLIENTS-1:0] head_valid;
   tcn_ltm_wburst_t [ WR_CLIENTS-1:0] head;
@@ -93,7 +105,7 @@ module tcn_ltm_wr
   ) u_stage (
       .clk_i        (clk_gated),
       .rst_ni       (rst_ni),
-      .halt_i       (halt_i),
+      .halt_i       (halt_q),
       .flush_i      (flush_i),
       .beat_valid_i (beat_valid_i),
       .beat_ready_o (beat_ready_o),
@@ -323,8 +335,9 @@ module tcn_ltm_wr
   logic [           1:0] b_resp_q;
   logic [AXI_ADDR_W-1:0] b_addr;
 
-  // ready follows reset directly, so it is high in the first cycle out of reset
-  assign m_axi_bready_o = rst_ni;
+  // the block top gates this ready with the reset, so it is low in reset and high in the
+  // first cycle after
+  assign m_axi_bready_o = 1'b1;
 
   // a response is matched against the ids whose AW handshake is done, so a stray response
   // in the cycle of an AW handshake is not taken for that burst
@@ -441,7 +454,7 @@ module tcn_ltm_wr
                        || w_valid_q || b_valid_q;
 
   // during a halt the beats of bursts that were never issued stay until the flush
-  assign idle_o = !outstanding && (halt_i || !staged);
+  assign idle_o = !outstanding && (halt_q || !staged);
 
   assign unit_busy = outstanding || staged || (beat_valid_i != '0) || (burst_valid_i != '0)
                      || m_axi_bvalid_i || err_valid_q || proto_err_q;

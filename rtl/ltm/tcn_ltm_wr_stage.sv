@@ -47,8 +47,33 @@ module tcn_ltm_wr_stage
   logic [ WR_CLIENTS-1:0][  CountW-1:0] stored_q;
   logic [ WR_CLIENTS-1:0][  CountW-1:0] unclaimed_q;
 
+  // two-entry skid buffer per client, so that every client ready comes from a flop
+  logic           [WR_CLIENTS-1:0] skid_ready;
+  logic           [WR_CLIENTS-1:0] skid_valid;
+  tcn_ltm_wbeat_t [WR_CLIENTS-1:0] skid_beat;
+
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_skid
+    // verilator lint_off PINCONNECTEMPTY
+    tcn_fifo #(
+        .T    (tcn_ltm_wbeat_t),
+        .DEPTH(2)
+    ) u_skid (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .in_valid_i (beat_valid_i[c] && !halt_i),
+        .in_ready_o (skid_ready[c]),
+        .in_data_i  (beat_i[c]),
+        .out_valid_o(skid_valid[c]),
+        .out_ready_i(push_grant[c]),
+        .out_data_o (skid_beat[c]),
+        .count_o    ()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_request
-    assign push_request[c] = beat_valid_i[c] && (stored_q[c] != CountW'(STAGE_BEATS)) && !halt_i;
+    assign push_request[c] = skid_valid[c] && (stored_q[c] != CountW'(STAGE_BEATS)) && !halt_i;
   end
 
   always_comb begin
@@ -67,7 +92,7 @@ module tcn_ltm_wr_stage
   assign push = (push_request != '0);
 
   // beats and bursts pushed during a halt are dropped, so a client never waits on a halted engine
-  assign beat_ready_o = halt_i ? '1 : push_grant;
+  assign beat_ready_o = skid_ready | {WR_CLIENTS{halt_i}};
 
   // burst queues
   logic [WR_CLIENTS-1:0] queue_ready;
@@ -144,7 +169,7 @@ module tcn_ltm_wr_stage
       .we_i   (push),
       .wlane_i(1'b1),
       .waddr_i(RamAddrW'({push_client, write_pointer_q[push_client]})),
-      .wdata_i(beat_i[push_client]),
+      .wdata_i(skid_beat[push_client]),
       .re_i   (read_i),
       .raddr_i(RamAddrW'({read_client_i, read_pointer_q[read_client_i]})),
       .rdata_o(read_data)
@@ -153,7 +178,7 @@ module tcn_ltm_wr_stage
   assign read_beat_o = tcn_ltm_wbeat_t'(read_data);
 
   always_comb begin
-    staged_o = (queue_valid != '0);
+    staged_o = (queue_valid != '0) || (skid_valid != '0);
     for (int c = 0; c < WR_CLIENTS; c++) begin
       if (stored_q[c] != '0) begin
         staged_o = 1'b1;

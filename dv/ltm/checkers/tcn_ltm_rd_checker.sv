@@ -173,11 +173,11 @@ module tcn_ltm_rd_checker
     end
   end
 
-  // reset
+  // reset; the block top holds rready low in reset, see the top checker
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      assert (!m_axi_arvalid_o && !m_axi_rready_o && (beat_valid_o == '0))
-      else $error("valid or ready high during reset");
+      assert (!m_axi_arvalid_o && (beat_valid_o == '0))
+      else $error("valid high during reset");
     end
   end
 

@@ -38,3 +38,5 @@ bind tcn_ltm_top tcn_axi_checker u_axi_checker (
     .r_stray_i      (tb_ltm_top.axi_r_stray),
     .b_stray_i      (tb_ltm_top.axi_b_stray)
 );
+
+bind tcn_ltm_top tcn_ltm_top_checker u_top_checker (.*);

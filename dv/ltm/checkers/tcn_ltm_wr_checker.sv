@@ -136,11 +136,11 @@ module tcn_ltm_wr_checker
     end
   end
 
-  // reset
+  // reset; the block top holds bready low in reset, see the top checker
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      assert (!m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_bready_o)
-      else $error("valid or ready high during reset");
+      assert (!m_axi_awvalid_o && !m_axi_wvalid_o)
+      else $error("valid high during reset");
     end
   end
 
@@ -241,9 +241,9 @@ module tcn_ltm_wr_checker
     else $error("client %0d burst crosses 4 KB or is not beat aligned", c);
   end
 
-  // clients never wait on a halted engine
+  // clients never wait on a halted engine, which the staging sees from the second halt cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    halt_i |-> beat_ready_o == '1 && burst_ready_o == '1)
+    halt_i && $past(halt_i) |-> beat_ready_o == '1 && burst_ready_o == '1)
   else $error("client push refused during a halt");
 
   // clock gate open for every transfer

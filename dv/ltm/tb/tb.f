@@ -1,6 +1,7 @@
 dv/common/tcn_tb_pkg.sv
 dv/ltm/tb/tcn_ltm_tb_pkg.sv
 dv/common/tcn_axi_checker.sv
+dv/ltm/checkers/tcn_ltm_top_checker.sv
 dv/ltm/checkers/tcn_ltm_top_binds.sv
 dv/ltm/checkers/tcn_ltm_ctrl_checker.sv
 dv/ltm/checkers/tcn_ltm_rd_checker.sv

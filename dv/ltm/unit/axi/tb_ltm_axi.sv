@@ -118,6 +118,7 @@ module tb_ltm_axi;
 
   // controls
   logic                              halt;
+  logic                              halt_seen;
   logic                              flush;
   logic                              pass_start;
   tcn_ltm_pass_t                     pass;
@@ -661,6 +662,15 @@ module tb_ltm_axi;
     return -1;
   endfunction
 
+  // the write master stages with the halt of the cycle before
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_seen <= 1'b0;
+    end else begin
+      halt_seen <= halt;
+    end
+  end
+
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
     always @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -672,7 +682,7 @@ module tb_ltm_axi;
       end else begin
         bit beat_free;
         bit burst_free;
-        if (halt && wr_beat_valid[c] && !wr_beat_ready[c])
+        if (halt && halt_seen && wr_beat_valid[c] && !wr_beat_ready[c])
           fail("client beat refused during a halt");
         beat_free  = !wr_beat_valid[c] || wr_beat_ready[c];
         burst_free = !wr_burst_valid[c] || wr_burst_ready[c];
@@ -1169,9 +1179,9 @@ module tb_ltm_axi;
       rst_ni <= 1'b0;
       halt   <= 1'b0;
       repeat (3) @(posedge clk);
-      if (m_axi_rready || m_axi_arvalid || m_axi_bready || m_axi_awvalid || m_axi_wvalid
-          || rd_valid != '0) begin
-        fail("valid or ready high during reset");
+      // the response readies are constant here and gated with the reset in the block top
+      if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || rd_valid != '0) begin
+        fail("valid high during reset");
       end
       $display("%-14s reset after %0d and %0d read beats and %0d W beats", cfg.name, delivered[0],
                delivered[1], w_beats);
@@ -1328,8 +1338,8 @@ module tb_ltm_axi;
     wr_burst = '0;
     cfg = base_cfg("reset");
     repeat (5) @(posedge clk);
-    if (m_axi_rready || m_axi_bready || m_axi_arvalid || m_axi_awvalid || m_axi_wvalid) begin
-      fail("valid or ready high during reset");
+    if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid) begin
+      fail("valid high during reset");
     end
     rst_ni <= 1'b1;
     @(posedge clk);
