@@ -7,7 +7,11 @@ module tcn_ltm_apply_ring
     input logic rst_ni,
     input logic flush_i,
 
-    input logic                     start_i,
+    // the pass start is decoded here, so the start flops take it from the port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                     pass_start_i,
+    input tcn_ltm_pass_t            pass_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     active_i,
     input logic                     plane_i,
     input logic [PLANE_COUNT_W-1:0] plane_width_i,
@@ -16,7 +20,7 @@ module tcn_ltm_apply_ring
 
     input  logic             plane_valid_i,
     output logic             plane_ready_o,
-    // only the data of a beat is used; rows are counted here
+    // only the data and the frame end of a beat are used; rows are counted here
     /* verilator lint_off UNUSEDSIGNAL */
     input  tcn_ltm_rd_beat_t plane_beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -77,8 +81,26 @@ module tcn_ltm_apply_ring
   tcn_ltm_apply_col_t                                     read_col;
   logic               [   ColCountW-1:0]                  col_count;
 
+  logic start;
+  logic open_q;
+
+  assign start = pass_start_i && ((pass_i.kind == PASS_APPLY) || (pass_i.kind == PASS_FUSED));
+
+  // the plane is taken from the pass start up to its last beat, so the ready comes from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (flush_i) begin
+      open_q <= 1'b0;
+    end else if (start) begin
+      open_q <= pass_i.gain_in;
+    end else if (plane_valid_i && plane_ready_o && plane_beat_i.frame_last) begin
+      open_q <= 1'b0;
+    end
+  end
+
   // plane beats, one word written per cycle
-  assign plane_ready_o  = active_i && plane_i && !beat_valid_q;
+  assign plane_ready_o  = open_q && !beat_valid_q;
 
   // row r replaces row r - 6, which quad row 2r - 8 reads last, so it waits for quad row 2r - 6
   assign write_limit    = LimitW'(read_row_q >> 1) + LimitW'(RING_ROWS - 2);
@@ -97,7 +119,7 @@ module tcn_ltm_apply_ring
       write_col_q  <= '0;
       write_row_q  <= '0;
       write_slot_q <= '0;
-    end else if (flush_i || start_i) begin
+    end else if (flush_i || start) begin
       beat_valid_q <= 1'b0;
       word_q       <= '0;
       write_col_q  <= '0;
@@ -167,7 +189,7 @@ module tcn_ltm_apply_ring
       read_col_q     <= '0;
       base_slot_q    <= '0;
       read_pending_q <= 1'b0;
-    end else if (flush_i || start_i) begin
+    end else if (flush_i || start) begin
       read_row_q     <= '0;
       read_col_q     <= '0;
       base_slot_q    <= '0;

@@ -101,6 +101,74 @@ module tcn_ltm_recon
 
   assign done_o = finish;
 
+  // two-entry skid buffers on the read streams, so that each ready comes from a flop
+  logic             fine_skid_ready;
+  logic             fine_skid_valid;
+  logic             fine_skid_pop;
+  tcn_ltm_rd_beat_t fine_skid_beat;
+  logic             coarse_skid_ready;
+  logic             coarse_skid_valid;
+  logic             coarse_skid_pop;
+  tcn_ltm_rd_beat_t coarse_skid_beat;
+  logic             coarse_e_skid_ready;
+  logic             coarse_e_skid_valid;
+  logic             coarse_e_skid_pop;
+  tcn_ltm_rd_beat_t coarse_e_skid_beat;
+
+  assign fine_ready_o     = run && fine_skid_ready;
+  assign coarse_ready_o   = run && coarse_skid_ready;
+  assign coarse_e_ready_o = run && !base_mode_q && coarse_e_skid_ready;
+
+  // verilator lint_off PINCONNECTEMPTY
+  tcn_fifo #(
+      .T    (tcn_ltm_rd_beat_t),
+      .DEPTH(2)
+  ) u_fine_skid (
+      .clk_i      (clk_gated),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (fine_valid_i && fine_ready_o),
+      .in_ready_o (fine_skid_ready),
+      .in_data_i  (fine_beat_i),
+      .out_valid_o(fine_skid_valid),
+      .out_ready_i(fine_skid_pop),
+      .out_data_o (fine_skid_beat),
+      .count_o    ()
+  );
+
+  tcn_fifo #(
+      .T    (tcn_ltm_rd_beat_t),
+      .DEPTH(2)
+  ) u_coarse_skid (
+      .clk_i      (clk_gated),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (coarse_valid_i && coarse_ready_o),
+      .in_ready_o (coarse_skid_ready),
+      .in_data_i  (coarse_beat_i),
+      .out_valid_o(coarse_skid_valid),
+      .out_ready_i(coarse_skid_pop),
+      .out_data_o (coarse_skid_beat),
+      .count_o    ()
+  );
+
+  tcn_fifo #(
+      .T    (tcn_ltm_rd_beat_t),
+      .DEPTH(2)
+  ) u_coarse_e_skid (
+      .clk_i      (clk_gated),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (coarse_e_valid_i && coarse_e_ready_o),
+      .in_ready_o (coarse_e_skid_ready),
+      .in_data_i  (coarse_e_beat_i),
+      .out_valid_o(coarse_e_skid_valid),
+      .out_ready_i(coarse_e_skid_pop),
+      .out_data_o (coarse_e_skid_beat),
+      .count_o    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   // coarse rows into the ring
   logic                                                      ring_write;
   logic                  [ RING_SLOT_W-1:0]                  ring_write_slot;
@@ -124,12 +192,12 @@ module tcn_ltm_recon
       .coarse_width_i  (coarse_width_q),
       .coarse_height_i (coarse_height_q),
       .base_i          (curves_i.base),
-      .coarse_valid_i  (coarse_valid_i),
-      .coarse_ready_o  (coarse_ready_o),
-      .coarse_beat_i   (coarse_beat_i),
-      .coarse_e_valid_i(coarse_e_valid_i),
-      .coarse_e_ready_o(coarse_e_ready_o),
-      .coarse_e_beat_i (coarse_e_beat_i),
+      .coarse_valid_i  (coarse_skid_valid),
+      .coarse_ready_o  (coarse_skid_pop),
+      .coarse_beat_i   (coarse_skid_beat),
+      .coarse_e_valid_i(coarse_e_skid_valid),
+      .coarse_e_ready_o(coarse_e_skid_pop),
+      .coarse_e_beat_i (coarse_e_skid_beat),
       .feed_rows_i     (feed_rows),
       .ring_write_o    (ring_write),
       .ring_slot_o     (ring_write_slot),
@@ -175,9 +243,9 @@ module tcn_ltm_recon
       .read_slot_o    (ring_read_slot),
       .entry_valid_i  (entry_valid),
       .entry_i        (entry),
-      .fine_valid_i   (fine_valid_i),
-      .fine_ready_o   (fine_ready_o),
-      .fine_beat_i    (fine_beat_i),
+      .fine_valid_i   (fine_skid_valid),
+      .fine_ready_o   (fine_skid_pop),
+      .fine_beat_i    (fine_skid_beat),
       .credit_i       (credit),
       .out_valid_o    (sample_valid),
       .out_sample_o   (sample)

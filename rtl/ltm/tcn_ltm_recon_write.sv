@@ -325,27 +325,35 @@ module tcn_ltm_recon_write
 
   assign wr_burst_valid_o = burst_valid_q;
 
-  // the level is done once its last beat and its last burst are pushed
+  // the level is done once its last beat and its last burst are pushed. the pulse leaves from a
+  // flop a cycle later, so the run input does not reach the output.
   logic beats_done_q;
   logic done_q;
+  logic finish;
+  logic finish_q;
+
+  assign finish = run_i && !done_q && beats_done_q && bursts_done && !sized_q && !burst_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beats_done_q <= 1'b0;
       done_q       <= 1'b0;
+      finish_q     <= 1'b0;
     end else if (flush_i || start_i) begin
       beats_done_q <= 1'b0;
       done_q       <= 1'b0;
+      finish_q     <= 1'b0;
     end else begin
       if (beat_out_valid && wr_beat_ready_i && beat_out.frame_last) begin
         beats_done_q <= 1'b1;
       end
-      if (done_o) begin
+      if (finish) begin
         done_q <= 1'b1;
       end
+      finish_q <= finish;
     end
   end
 
-  assign done_o = run_i && !done_q && beats_done_q && bursts_done && !sized_q && !burst_valid_q;
+  assign done_o = finish_q;
 
 endmodule

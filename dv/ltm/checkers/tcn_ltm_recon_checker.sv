@@ -59,11 +59,6 @@ module tcn_ltm_recon_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) base_mode_q |-> !coarse_e_ready_o)
   else $error("E rows taken at level N - 1");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!fine_ready_o || fine_valid_i) && (!coarse_ready_o || coarse_valid_i) &&
-                   (!coarse_e_ready_o || coarse_e_valid_i))
-  else $error("stream ready without a beat");
-
   // beat flags agree with the level size
   localparam int unsigned Streams = 3;
   localparam int unsigned BeatCountW = 10;
