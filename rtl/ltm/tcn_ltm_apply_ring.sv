@@ -9,14 +9,14 @@ module tcn_ltm_apply_ring
 
     // the pass start is decoded here, so the start flops take it from the port
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                     pass_start_i,
-    input tcn_ltm_pass_t            pass_i,
+    input logic                              pass_start_i,
+    input tcn_ltm_pass_t                     pass_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                     active_i,
-    input logic                     plane_i,
-    input logic [PLANE_COUNT_W-1:0] plane_width_i,
-    input logic [  PLANE_ROW_W-1:0] plane_height_i,
-    input logic [  QUAD_ROWS_W-1:0] quad_height_i,
+    input logic                              active_i,
+    input logic                              plane_i,
+    input logic          [PLANE_COUNT_W-1:0] plane_width_i,
+    input logic          [  PLANE_ROW_W-1:0] plane_height_i,
+    input logic          [  QUAD_ROWS_W-1:0] quad_height_i,
 
     input  logic             plane_valid_i,
     output logic             plane_ready_o,
@@ -81,8 +81,8 @@ module tcn_ltm_apply_ring
   tcn_ltm_apply_col_t                                     read_col;
   logic               [   ColCountW-1:0]                  col_count;
 
-  logic start;
-  logic open_q;
+  logic                                                   start;
+  logic                                                   open_q;
 
   assign start = pass_start_i && ((pass_i.kind == PASS_APPLY) || (pass_i.kind == PASS_FUSED));
 

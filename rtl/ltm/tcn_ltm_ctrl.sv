@@ -52,7 +52,7 @@ module tcn_ltm_ctrl
   // push
   tcn_ltm_desc_t                    staging;
   tcn_ltm_layout_t                  layout;
-  logic                             push_start;
+  logic                             apb_taken;
   logic                             check_done;
   logic            [           3:0] check_code;
   logic                             push_done;
@@ -105,7 +105,7 @@ module tcn_ltm_ctrl
       .s_apb_pslverr_o   (s_apb_pslverr_o),
       .irq_o             (irq_o),
       .staging_o         (staging),
-      .push_start_o      (push_start),
+      .taken_o           (apb_taken),
       .push_done_i       (push_done),
       .push_code_i       (push_code),
       .abort_o           (abort),
@@ -150,13 +150,18 @@ module tcn_ltm_ctrl
   );
 
   tcn_ltm_ctrl_validate u_validate (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (push_start),
-      .desc_i  (staging),
-      .done_o  (check_done),
-      .code_o  (check_code),
-      .layout_o(layout)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .s_apb_psel_i  (s_apb_psel_i),
+      .s_apb_pwrite_i(s_apb_pwrite_i),
+      .s_apb_paddr_i (s_apb_paddr_i),
+      .s_apb_pwdata_i(s_apb_pwdata_i),
+      .s_apb_pstrb_i (s_apb_pstrb_i),
+      .taken_i       (apb_taken),
+      .desc_i        (staging),
+      .done_o        (check_done),
+      .code_o        (check_code),
+      .layout_o      (layout)
   );
 
   tcn_ltm_ctrl_queue u_queue (

@@ -23,7 +23,7 @@ module tcn_ltm_ctrl_regs
 
     // push and abort
     output tcn_ltm_desc_t       staging_o,
-    output logic                push_start_o,
+    output logic                taken_o,
     input  logic                push_done_i,
     input  logic          [3:0] push_code_i,
     output logic                abort_o,
@@ -215,7 +215,7 @@ module tcn_ltm_ctrl_regs
     end
   end
 
-  assign push_start_o = take && push_write;
+  assign taken_o = taken_q;
   assign abort_o = write_apply && (word == RegCtrl) && wdata[CtrlAbort];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

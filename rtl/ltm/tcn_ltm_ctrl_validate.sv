@@ -1,14 +1,25 @@
 module tcn_ltm_ctrl_validate
+  import tcn_pkg::APB_ADDR_W;
+  import tcn_pkg::APB_DATA_W;
   import tcn_pkg::AXI_ADDR_W;
   import tcn_ltm_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic start_i,
+    // the push write is decoded here from the register port, so that it reaches only flops.
+    // taken_i is high once the register block has taken the transfer in its setup cycle.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           s_apb_psel_i,
+    input logic                           s_apb_pwrite_i,
+    input logic          [APB_ADDR_W-1:0] s_apb_paddr_i,
+    input logic          [APB_DATA_W-1:0] s_apb_pwdata_i,
+    input logic          [           3:0] s_apb_pstrb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           taken_i,
     // the rules read only part of the descriptor
     /* verilator lint_off UNUSEDSIGNAL */
-    input tcn_ltm_desc_t desc_i,
+    input tcn_ltm_desc_t                  desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                  done_o,
@@ -22,12 +33,20 @@ module tcn_ltm_ctrl_validate
   localparam int unsigned ProductW = OperandW + LTM_HEIGHT_W;
   localparam int unsigned Levels = MAX_LEVELS + 1;
 
+  localparam logic [APB_ADDR_W-3:0] RegCtrl = (APB_ADDR_W - 2)'(12'h008 >> 2);
+
   // steps after the start cycle
   localparam logic [StepW-1:0] StepStrides = 4'd0;
   localparam logic [StepW-1:0] StepFirstOperand = 4'd1;
   localparam logic [StepW-1:0] StepFirstProduct = 4'd2;
   localparam logic [StepW-1:0] StepFirstSum = 4'd3;
   localparam logic [StepW-1:0] StepResult = 4'd10;
+
+  // a push is a full-strobe write of CTRL with the PUSH bit set
+  logic start;
+
+  assign start = s_apb_psel_i && !taken_i && s_apb_pwrite_i &&
+      (s_apb_paddr_i[APB_ADDR_W-1:2] == RegCtrl) && s_apb_pwdata_i[0] && (s_apb_pstrb_i == 4'hF);
 
   localparam int unsigned FirstEProduct = 4;
 
@@ -86,7 +105,7 @@ module tcn_ltm_ctrl_validate
   // clocked only while a push is checked
   tcn_clock_gate u_gate (
       .clk_i    (clk_i),
-      .en_i     (start_i || active_q),
+      .en_i     (start || active_q),
       .test_en_i(1'b0),
       .clk_o    (check_clk)
   );
@@ -96,7 +115,7 @@ module tcn_ltm_ctrl_validate
     if (!rst_ni) begin
       active_q <= 1'b0;
       step_q   <= '0;
-    end else if (start_i) begin
+    end else if (start) begin
       active_q <= 1'b1;
       step_q   <= StepStrides;
     end else if (active_q) begin
@@ -187,7 +206,7 @@ module tcn_ltm_ctrl_validate
   end
 
   always_ff @(posedge check_clk) begin
-    if (start_i) begin
+    if (start) begin
       failures_q      <= failures;
       layout_q.width  <= level_width;
       layout_q.height <= level_height;

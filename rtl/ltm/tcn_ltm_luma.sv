@@ -115,7 +115,31 @@ module tcn_ltm_luma
     end
   end
 
-  assign done_o = finish;
+  // the done pulse leaves from a flop on the free-running clock, because the unit's clock
+  // stops in the cycle after the finish
+  logic done_q;
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= finish && !flush_i;
+    end
+  end
+
+  assign done_o = done_q;
+
+  // the histogram clears a cycle after the pass start, long before its first quad
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else if (flush_i) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= start;
+    end
+  end
 
   // frame shape
   logic            in_16;
@@ -123,9 +147,15 @@ module tcn_ltm_luma
   logic [QY_W-1:0] last_y;
   logic [QX_W-1:0] beat_quads;
 
-  assign in_16      = job_i.desc.ctrl.in_16;
-  assign last_x     = QX_W'(job_i.layout.width[0] - 1'b1);
-  assign last_y     = QY_W'(job_i.layout.height[0] - 1'b1);
+  // the frame shape is taken at the pass start, so the G0 stage sees it from flops
+  always_ff @(posedge clk_gated) begin
+    if (start) begin
+      in_16  <= job_i.desc.ctrl.in_16;
+      last_x <= QX_W'(job_i.layout.width[0] - 1'b1);
+      last_y <= QY_W'(job_i.layout.height[0] - 1'b1);
+    end
+  end
+
   assign beat_quads = in_16 ? QX_W'(Quads16) : QX_W'(Quads32);
 
   // intake: a top chunk fills one bank, and the bottom beats of that chunk queue up to pair with it
@@ -389,7 +419,7 @@ module tcn_ltm_luma
       .clk_i           (clk_gated),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
-      .clear_i         (start),
+      .clear_i         (clear_q),
       .enable_i        (hist_q),
       .low_i           (job_i.desc.hist_low),
       .shift_i         (job_i.desc.hist_shift),

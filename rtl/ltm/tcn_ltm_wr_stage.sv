@@ -36,21 +36,21 @@ module tcn_ltm_wr_stage
   localparam int unsigned BeatW = $bits(tcn_ltm_wbeat_t);
 
   // push arbitration, one client per cycle into the shared RAM
-  logic [ WR_CLIENTS-1:0]               push_request;
-  logic [ WR_CLIENTS-1:0]               push_grant;
-  logic [WR_CLIENT_W-1:0]               push_client;
-  logic [WR_CLIENT_W-1:0]               push_turn_q;
-  logic                                 push;
+  logic           [ WR_CLIENTS-1:0]               push_request;
+  logic           [ WR_CLIENTS-1:0]               push_grant;
+  logic           [WR_CLIENT_W-1:0]               push_client;
+  logic           [WR_CLIENT_W-1:0]               push_turn_q;
+  logic                                           push;
 
-  logic [ WR_CLIENTS-1:0][PointerW-1:0] write_pointer_q;
-  logic [ WR_CLIENTS-1:0][PointerW-1:0] read_pointer_q;
-  logic [ WR_CLIENTS-1:0][  CountW-1:0] stored_q;
-  logic [ WR_CLIENTS-1:0][  CountW-1:0] unclaimed_q;
+  logic           [ WR_CLIENTS-1:0][PointerW-1:0] write_pointer_q;
+  logic           [ WR_CLIENTS-1:0][PointerW-1:0] read_pointer_q;
+  logic           [ WR_CLIENTS-1:0][  CountW-1:0] stored_q;
+  logic           [ WR_CLIENTS-1:0][  CountW-1:0] unclaimed_q;
 
   // two-entry skid buffer per client, so that every client ready comes from a flop
-  logic           [WR_CLIENTS-1:0] skid_ready;
-  logic           [WR_CLIENTS-1:0] skid_valid;
-  tcn_ltm_wbeat_t [WR_CLIENTS-1:0] skid_beat;
+  logic           [ WR_CLIENTS-1:0]               skid_ready;
+  logic           [ WR_CLIENTS-1:0]               skid_valid;
+  tcn_ltm_wbeat_t [ WR_CLIENTS-1:0]               skid_beat;
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_skid
     // verilator lint_off PINCONNECTEMPTY

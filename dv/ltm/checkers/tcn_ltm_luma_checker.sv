@@ -189,10 +189,10 @@ module tcn_ltm_luma_checker
                    wr_burst_valid_o |-> (32'(wr_burst_o.addr[PageShift-1:BeatShift]) +
                                          32'(wr_burst_o.len)) < PageBeats);
 
-  // completion
+  // completion, pulsed from a flop in the cycle after the last active one
   done_in_pass :
   assert property (@(posedge clk_i) disable iff (checks_off)
-                   done_o |-> active_q && quads_done_q && !done_seen_q);
+                   done_o |-> $past(active_q && quads_done_q) && !active_q && !done_seen_q);
 
   done_single_cycle :
   assert property (@(posedge clk_i) disable iff (checks_off) done_o |=> !done_o);
