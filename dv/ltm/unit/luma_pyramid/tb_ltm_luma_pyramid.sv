@@ -686,9 +686,10 @@ module tb_ltm_luma_pyramid;
     pass_start <= 1'b0;
     running = 1'b1;
 
-    // counts near the top, loaded after the pass start has cleared them and before any quad
+    // counts near the top, loaded after the histogram has cleared them, a cycle after the pass
+    // start, and before any quad
     if (count_preset != 0) begin
-      @(negedge clk);
+      repeat (2) @(negedge clk);
       for (int b = 0; b < HIST_BINS; b++) begin
         u_luma.u_hist.count_q[b] = 32'(count_preset);
       end
