@@ -96,7 +96,13 @@ Channels
 --------
 
 Every channel is a valid and ready pair with the data held while valid is
-high and ready low.
+high and ready low. A ready that leaves a unit comes from a flop and can be
+high before its valid, because every unit is laid out as its own parts and
+a path from an input straight to an output gets no time there. The
+reconstruction unit therefore takes its three read streams through two-entry
+skid buffers, which keeps one beat per cycle. The read and write masters
+drive ``rready`` and ``bready`` high, and the block top ANDs them with
+``rst_ni``.
 
 Read streams
 ~~~~~~~~~~~~
@@ -124,7 +130,8 @@ Write clients
 A client pushes beats (``tcn_ltm_wbeat_t``, data and strobes) and burst
 commands (``tcn_ltm_wburst_t``, address and length) on two channels, each in
 burst order. A burst has one to sixteen beats and never crosses 4 KB, which
-every client ensures with ``beats_to_page``. The write master stages at least
+every client ensures with ``beats_to_page``. Each client's beats enter the
+write master through a two-entry skid buffer. The write master stages at least
 32 beats per client and issues a client's burst on AW only once all its beats
 are staged, so W never waits on a client. Between clients it arbitrates
 round robin at burst boundaries. ``idle`` is high when no burst awaits its
@@ -146,7 +153,10 @@ Halt and flush
 
 ``halt`` is high from the start of a halt until the flush. The read master
 issues no AR and discards R data, and the write master issues no new AW and
-sends the W beats owed for issued AWs with zero strobes. Datapath units may
+sends the W beats owed for issued AWs with zero strobes. The write master's
+staging and idle flag see the halt one cycle later than its AW and W logic,
+so from the second cycle of a halt every client beat and burst is taken and
+dropped. Datapath units may
 stall meanwhile. Once both masters have nothing outstanding, the controller
 pulses ``flush`` for one cycle, which returns every unit to its reset state,
 staging included.
