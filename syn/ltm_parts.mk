@@ -1,7 +1,7 @@
 # tone-mapping engine layout parts
 LTM_PNR_PARTS = \
   tcn_ltm_divide tcn_ltm_hist tcn_ltm_luma_g0 tcn_ltm_apply_ring tcn_ltm_recon_write \
-  tcn_ltm_pyramid_level tcn_ltm_pyramid_writer tcn_ltm_ctrl_validate
+  tcn_ltm_pyramid_level tcn_ltm_ctrl_validate
 
 # own logic of the unit tops. the upsample is used in both the reconstruction and the apply
 # unit and is too large for one run, so its own logic is a glue part with the divider boxed.

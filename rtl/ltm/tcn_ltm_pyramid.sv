@@ -90,7 +90,30 @@ module tcn_ltm_pyramid
     end
   end
 
-  assign done_o = finish;
+  // the done pulse and the level start leave from flops; the done flop runs on the free clock,
+  // because the unit's clock stops in the cycle after the finish
+  logic done_q;
+  logic level_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= finish && !flush_i;
+    end
+  end
+
+  assign done_o = done_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_start_q <= 1'b0;
+    end else if (flush_i) begin
+      level_start_q <= 1'b0;
+    end else begin
+      level_start_q <= start;
+    end
+  end
 
   // levels, each fed by the one above
   logic [MAX_LEVELS:0]           level_valid;
@@ -129,7 +152,7 @@ module tcn_ltm_pyramid
         .clk_i         (clk_gated),
         .rst_ni        (rst_ni),
         .flush_i       (flush_i),
-        .start_i       (start),
+        .start_i       (level_start_q),
         .in_valid_i    (level_in_valid),
         .in_sample_i   (level_sample[k]),
         .in_col_i      (level_col[k]),

@@ -161,10 +161,11 @@ module tcn_ltm_pyramid_checker
   assert property (@(posedge clk_i) disable iff (checks_off)
                    active_q |-> ((level_done_q & ~level_used) == '0));
 
+  // the done pulse leaves from a flop in the cycle after the last active one
   done_in_pass :
   assert property (@(posedge clk_i) disable iff (checks_off)
-                   done_o |-> active_q && !done_seen_q && (level_busy == '0) &&
-                   (writer_busy == '0));
+                   done_o |-> $past(active_q && (level_busy == '0) && (writer_busy == '0)) &&
+                   !active_q && !done_seen_q);
 
   done_single_cycle :
   assert property (@(posedge clk_i) disable iff (checks_off) done_o |=> !done_o);
