@@ -115,6 +115,27 @@ module tcn_ltm_pyramid
     end
   end
 
+  // the level enables come from flops, so that the input valid of every level is a plain wire
+  // from the unit input or from the level above
+  logic [MAX_LEVELS-1:0] level_used_q;
+  logic [MAX_LEVELS-1:0] level_enable;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_used_q <= '0;
+    end else if (flush_i) begin
+      level_used_q <= '0;
+    end else if (start) begin
+      level_used_q <= level_used;
+    end
+  end
+
+  assign level_enable[0] = in_ready_o && level_used_q[0];
+
+  for (genvar k = 1; k < MAX_LEVELS; k++) begin : g_enable
+    assign level_enable[k] = level_used_q[k];
+  end
+
   // levels, each fed by the one above
   logic [MAX_LEVELS:0]           level_valid;
   logic [MAX_LEVELS:0][ G_W-1:0] level_sample;
@@ -123,7 +144,7 @@ module tcn_ltm_pyramid
   logic [MAX_LEVELS:0]           level_col_last;
   logic [MAX_LEVELS:0]           level_row_last;
 
-  assign level_valid[0]    = take;
+  assign level_valid[0]    = in_valid_i;
   assign level_sample[0]   = in_g0_i.g0;
   assign level_col[0]      = in_g0_i.x;
   assign level_row[0]      = in_g0_i.y;
@@ -142,10 +163,6 @@ module tcn_ltm_pyramid
   logic                             space_q;
 
   for (genvar k = 0; k < MAX_LEVELS; k++) begin : g_level
-    logic level_in_valid;
-
-    assign level_in_valid = level_valid[k] && level_used[k];
-
     tcn_ltm_pyramid_level #(
         .MAX_OUT_WIDTH(QUAD_MAX_WIDTH >> (k + 1))
     ) u_level (
@@ -153,7 +170,8 @@ module tcn_ltm_pyramid
         .rst_ni        (rst_ni),
         .flush_i       (flush_i),
         .start_i       (level_start_q),
-        .in_valid_i    (level_in_valid),
+        .in_valid_i    (level_valid[k]),
+        .in_enable_i   (level_enable[k]),
         .in_sample_i   (level_sample[k]),
         .in_col_i      (level_col[k]),
         .in_row_i      (level_row[k]),

@@ -9,6 +9,7 @@ module tcn_ltm_pyramid_level
     input logic start_i,
 
     input logic            in_valid_i,
+    input logic            in_enable_i,
     input logic [ G_W-1:0] in_sample_i,
     input logic [QX_W-1:0] in_col_i,
     input logic [QY_W-1:0] in_row_i,
@@ -52,6 +53,7 @@ module tcn_ltm_pyramid_level
   } event_t;
 
   // input register
+  logic                     in_take;
   logic                     valid_h1;
   logic      [     G_W-1:0] sample_h1;
   position_t                position_h1;
@@ -117,6 +119,8 @@ module tcn_ltm_pyramid_level
   logic                     load_r;
   logic                     emit_c;
 
+  assign in_take = in_valid_i && in_enable_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_h1  <= 1'b0;
@@ -137,7 +141,7 @@ module tcn_ltm_pyramid_level
       valid_w   <= 1'b0;
       emit_w    <= 1'b0;
     end else begin
-      valid_h1  <= in_valid_i;
+      valid_h1  <= in_take;
       valid_h2  <= valid_h1;
       valid_r   <= load_r;
       pending_q <= pending_set;
@@ -150,7 +154,7 @@ module tcn_ltm_pyramid_level
 
   // input register
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
+    if (in_take) begin
       sample_h1            <= in_sample_i;
       position_h1.col      <= in_col_i;
       position_h1.col_last <= in_col_last_i;

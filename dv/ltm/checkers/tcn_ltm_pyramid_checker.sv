@@ -25,6 +25,7 @@ module tcn_ltm_pyramid_checker
     input logic                             start,
     input logic                             active_q,
     input logic            [MAX_LEVELS-1:0] level_used,
+    input logic            [MAX_LEVELS-1:0] level_used_q,
     input logic            [MAX_LEVELS-1:0] level_done_q,
     input logic            [MAX_LEVELS-1:0] level_busy,
     input logic            [MAX_LEVELS-1:0] writer_busy,
@@ -156,6 +157,11 @@ module tcn_ltm_pyramid_checker
   beat_strobes_packed :
   assert property (@(posedge clk_i) disable iff (checks_off) wr_beat_valid_o |-> strobe_packed);
 
+  // the registered level count is the job's for the whole pass
+  used_levels_held :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   active_q |-> (level_used_q == level_used));
+
   // completion
   done_only_used_levels :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -190,7 +196,7 @@ module tcn_ltm_pyramid_level_checker
     input logic                rst_ni,
     input logic                flush_i,
     input logic                start_i,
-    input logic                in_valid_i,
+    input logic                in_take,
     input logic [    QX_W-1:0] in_col_i,
     input logic [    QY_W-1:0] in_row_i,
     input logic                in_col_last_i,
@@ -257,7 +263,7 @@ module tcn_ltm_pyramid_level_checker
       out_next_row_q <= '0;
       out_done_q     <= 1'b0;
     end else begin
-      if (in_valid_i) begin
+      if (in_take) begin
         in_next_col_q <= in_col_last_i ? '0 : in_col_i + 1'b1;
         in_next_row_q <= in_col_last_i ? in_row_i + 1'b1 : in_row_i;
         in_done_q     <= in_col_last_i && in_row_last_i;
@@ -287,7 +293,7 @@ module tcn_ltm_pyramid_level_checker
   // samples in and out in raster order, each plane once
   input_in_order :
   assert property (@(posedge clk_i) disable iff (checks_off)
-                   in_valid_i |-> !in_done_q && (in_col_i == in_next_col_q) &&
+                   in_take |-> !in_done_q && (in_col_i == in_next_col_q) &&
                    (in_row_i == in_next_row_q));
 
   output_in_order :
