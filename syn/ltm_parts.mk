@@ -8,3 +8,7 @@ LTM_PNR_PARTS = \
 LTM_PNR_PARTS += \
   tcn_ltm_ctrl_glue tcn_ltm_rd_glue tcn_ltm_luma_glue tcn_ltm_pyramid_glue tcn_ltm_recon_glue \
   tcn_ltm_apply_glue tcn_ltm_wr_glue tcn_ltm_upsample_glue
+
+# own logic of the block top
+LTM_PNR_PARTS += \
+  tcn_ltm_top_glue

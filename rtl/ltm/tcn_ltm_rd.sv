@@ -23,6 +23,7 @@ module tcn_ltm_rd
 
     output logic             [RD_STREAMS-1:0] beat_valid_o,
     input  logic             [RD_STREAMS-1:0] beat_ready_i,
+    input  logic             [RD_STREAMS-1:0] beat_ready_shared_i,
     output tcn_ltm_rd_beat_t [RD_STREAMS-1:0] beat_o,
 
     output logic             err_valid_o,
@@ -45,6 +46,11 @@ module tcn_ltm_rd
     input  logic                  m_axi_rvalid_i,
     output logic                  m_axi_rready_o
 );
+
+  // A stream shared by two consumers takes the ready of either, which is formed here so that
+  // no gate of the block top sits between two units.
+  logic [RD_STREAMS-1:0] beat_ready;
+  assign beat_ready = beat_ready_i | beat_ready_shared_i;
 
   localparam int unsigned CountW = BURST_LEN_W + 1;
   localparam int unsigned ReorderDepth = AXI_IDS * AXI_MAX_BEATS;
@@ -392,7 +398,7 @@ module tcn_ltm_rd
         .in_ready_o (out_ready[s]),
         .in_data_i  (out_beat),
         .out_valid_o(beat_valid_o[s]),
-        .out_ready_i(beat_ready_i[s]),
+        .out_ready_i(beat_ready[s]),
         .out_data_o (beat_o[s]),
         .count_o    (out_count[s])
     );
@@ -484,7 +490,7 @@ module tcn_ltm_rd
       for (int s = 0; s < RD_STREAMS; s++) begin
         if (pass_start_i) begin
           finished_q[s] <= !gen_used[s];
-        end else if (beat_valid_o[s] && beat_ready_i[s] && beat_o[s].frame_last) begin
+        end else if (beat_valid_o[s] && beat_ready[s] && beat_o[s].frame_last) begin
           finished_q[s] <= 1'b1;
         end
       end

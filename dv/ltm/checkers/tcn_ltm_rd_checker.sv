@@ -315,4 +315,7 @@ module tcn_ltm_rd_checker
 
 endmodule
 
-bind tcn_ltm_rd tcn_ltm_rd_checker u_checker (.*);
+bind tcn_ltm_rd tcn_ltm_rd_checker u_checker (
+    .*,
+    .beat_ready_i(beat_ready)
+);

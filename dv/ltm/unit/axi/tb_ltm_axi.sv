@@ -189,6 +189,7 @@ module tb_ltm_axi;
       .idle_o         (rd_idle),
       .beat_valid_o   (rd_valid),
       .beat_ready_i   (rd_ready),
+      .beat_ready_shared_i('0),
       .beat_o         (rd_beat),
       .err_valid_o    (rd_err_valid),
       .err_o          (rd_err),
