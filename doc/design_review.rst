@@ -15,7 +15,9 @@ the layout runs of the glue parts. Case 32 was found in a frame taller than
 4096 lines, and case 33 in the float model of the accuracy target. A review
 of the weight arithmetic that followed, and of port budgets that add up
 across parts, gave cases 34 to 40. Case 41 was found by ``exposure_halt``
-once the longer weight pipeline moved its abort against the output traffic. Each row gives the
+once the longer weight pipeline moved its abort against the output traffic.
+Cases 42 and 43 were found by the layout runs under port budgets that add
+up to one period. Each row gives the
 failing case, its severity, the change made, and the test, proof or run that
 covers it. Where a row's test does not reach the whole case, the row says so.
 
@@ -472,6 +474,40 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        takes it, and the ingress checker holds the rule during a halt too.
      - ``exposure_halt`` and ``unit/ingress_wr_arb``, whose halts 1 to 6
        cycles into an offer fail without the fix
+   * - 42
+     - A path that crosses a layout part from an input to an output, even a
+       single gate or a plain wire, gets no time when every port has a
+       budget of half the period. The RTL had about 70 such paths in 26 of
+       the 36 parts: readies passed back through the read master, the write
+       arbiter and the denoiser bypass, the halt gating readies and idle
+       flags, the APB decode reaching the curve banks, ``rst_ni`` gating the
+       stream and AXI readies, and a path of 56 cells from the stream inputs
+       to the job controller. ``tcn_ingress_stream`` failed setup by 828 ps.
+     - high
+     - Every part output is driven from flops or a macro. Readies come from
+       two-entry buffers or from flops, and the halt, start, idle and done
+       flags are registered where they reach another part. The gates that
+       the specification needs between block ports (the reset gate of each
+       ready port, the curve bank decode and the APB read data mux) are the
+       block top's own logic, laid out as ``tcn_hdr_top_glue`` with the
+       block's port budget. Small submodules joined their unit's glue part,
+       and the output writer is one part. The changed latencies are
+       internal, except that the stream ready rises one cycle later in a
+       halt, which the interface specification states.
+     - ``make pnr``, which times the ports of every part; the whole suite
+       passes with the new latencies. Not every part has been laid out
+       since the change (see the known issues).
+   * - 43
+     - A flop that drives a part output must hold it 130 ps at the BC
+       corner, about 90 ps more than its clock-to-Q delay with the margin.
+       With BUFx2 alone, about 15 ps each, hold repair reached the flow's
+       limit of 20% of the instances and stopped the clock tree step of
+       ``tcn_out_write_glue`` and ``tcn_ingress_pack``.
+     - medium
+     - The hold pass may use the library's hold buffers (HB4xp67 adds about
+       45 ps) and insert up to the instance count. The setup pass runs
+       without them.
+     - ``make pnr``; ``tcn_out_write_glue`` meets hold at both corners
 
 Tone-mapping engine
 -------------------
@@ -481,7 +517,8 @@ reviewer who worked an edge, a moving edge, the cycle budgets and a halt
 through it with a small float model, which gave cases 1 to 5. Case 6 was found
 when the edge-aware upsampling was settled on the float model. The
 specification as built was then reviewed by a reviewer who had no part in it,
-which gave cases 7 to 18. Cases of the simultaneous-request kind (13) are
+which gave cases 7 to 18. Case 19 was found by the layout part check of the
+merge engine's case 42. Cases of the simultaneous-request kind (13) are
 stated in the specification from a reading of the controller, and no test
 drives them yet.
 
@@ -638,3 +675,15 @@ drives them yet.
        states the queue limit.
      - ``reset_mid_pass`` runs a job bit-exact after a reset in mid-pass;
        the advice and the limit are statements of the document
+   * - 19
+     - The merge engine's case 42 in this engine: readies and done flags
+       passed combinationally across its layout parts, a gate in the block
+       top joined the readies of two units on a shared read stream, and the
+       pyramid glue gated each level's input valid.
+     - high
+     - Readies come from flops or two-entry buffers, done flags and the
+       level count are registered, the read master forms the shared ready
+       itself, and the block top keeps only the reset gates of the AXI
+       readies, laid out as ``tcn_ltm_top_glue``.
+     - ``make pnr`` (no part of this engine has been laid out yet); the
+       engine's suite passes with the new latencies
