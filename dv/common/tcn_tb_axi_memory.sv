@@ -49,6 +49,7 @@ module tcn_tb_axi_memory
     int unsigned sent;
     longint unsigned due;
     logic [1:0] resp;
+    longint unsigned index;
   } read_burst_t;
 
   typedef struct {
@@ -227,7 +228,7 @@ module tcn_tb_axi_memory
   function automatic logic [1:0] injected_resp(bit on_b, longint unsigned burst,
                                                longint unsigned address, int unsigned length);
     foreach (error_rules[i]) begin
-      if (error_rules[i].on_b != on_b) continue;
+      if (error_rules[i].on_b != on_b || error_rules[i].when_full) continue;
       if (!error_rules[i].by_address && longint'(error_rules[i].burst) == burst)
         return error_rules[i].resp;
       if (error_rules[i].by_address && !error_rules[i].used &&
@@ -529,6 +530,20 @@ module tcn_tb_axi_memory
     end
 
     choice = candidates[$urandom_range(candidates.size()-1)];
+
+    // a full-occupancy rule answers the first burst from its index on that starts while every
+    // read ID is outstanding
+    if (reads[choice].sent == 0 && reads.size() >= AXI_IDS) begin
+      foreach (error_rules[i]) begin
+        if (error_rules[i].when_full && !error_rules[i].used &&
+            reads[choice].index >= longint'(error_rules[i].burst)) begin
+          error_rules[i].used = 1'b1;
+          reads[choice].resp = error_rules[i].resp;
+          break;
+        end
+      end
+    end
+
     burst = reads[choice];
     read_presented = choice;
     if (pair_errors && !pair_sent && burst.resp[1] && burst.sent == 0) pair_sending = 1'b1;
@@ -670,7 +685,8 @@ module tcn_tb_axi_memory
                             ),
                             int'(
                             m_axi_arlen_i) + 1
-                        )
+                        ),
+                        index: read_bursts_seen
                         });
         if (log_fd != 0) begin
           $fwrite(log_fd, "AR %0d %010h %0d %0d\n", cycle_i, m_axi_araddr_i, m_axi_arlen_i,

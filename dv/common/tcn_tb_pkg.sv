@@ -5,6 +5,7 @@ package tcn_tb_pkg;
   typedef struct {
     bit on_b;
     bit by_address;
+    bit when_full;
     int unsigned burst;
     longint unsigned address;
     bit used;
@@ -128,6 +129,7 @@ package tcn_tb_pkg;
             end
             rule.on_b = channel == "B";
             rule.by_address = 1'b0;
+            rule.when_full = 1'b0;
             rule.burst = int'(first);
             rule.address = 0;
             rule.used = 1'b0;
@@ -145,8 +147,27 @@ package tcn_tb_pkg;
             end
             rule.on_b = channel == "B";
             rule.by_address = 1'b1;
+            rule.when_full = 1'b0;
             rule.burst = 0;
             rule.address = first;
+            rule.used = 1'b0;
+            rule.resp = second[1:0];
+            errors.push_back(rule);
+          end
+
+          "error_full": begin
+            error_rule_t rule;
+            fields = $sscanf(line, "%s %s %d %d", key, channel, first, second);
+            if (fields != 4 || channel != "R" || !(second inside {2, 3})) begin
+              problems.push_back($sformatf("%s:%0d: bad error_full line '%s'", path, line_number,
+                                           line));
+              continue;
+            end
+            rule.on_b = 1'b0;
+            rule.by_address = 1'b0;
+            rule.when_full = 1'b1;
+            rule.burst = int'(first);
+            rule.address = 0;
             rule.used = 1'b0;
             rule.resp = second[1:0];
             errors.push_back(rule);

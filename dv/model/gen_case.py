@@ -879,7 +879,7 @@ class CaseBuilder:
         self.read(r.FRAMES_DROPPED, ingest.frames_dropped)
         self.read(r.SEQ_ERRORS, ingest.seq_errors)
         self.read(r.FRAME_ERRORS, ingest.frame_errors)
-        if config.get("errors") or config.get("errors_at"):
+        if config.get("errors") or config.get("errors_at") or config.get("errors_full"):
             self.apb.append("CHECK_AXI_ERRORS")
         else:
             self.read(r.AXI_ERRORS, 0)
@@ -912,6 +912,8 @@ class CaseBuilder:
         lines = [f"{key} {value}" for key, value in values.items()]
         for channel, burst, resp in config.get("errors", []):
             lines.append(f"error {channel} {burst} {resp}")
+        for channel, burst, resp in config.get("errors_full", []):
+            lines.append(f"error_full {channel} {burst} {resp}")
         for channel, where, resp in config.get("errors_at", []):
             desc = self.jobs[where["job"]].desc if isinstance(where, dict) else None
             lines.append(f"error_at {channel} {buffer_address(desc, where)} {resp}")
