@@ -114,6 +114,7 @@ module tcn_ltm_rd_formal
       .idle_o         (idle),
       .beat_valid_o   (beat_valid),
       .beat_ready_i   (beat_ready_i),
+      .beat_ready_shared_i('0),
       .beat_o         (beat),
       .err_valid_o    (err_valid),
       .err_o          (err),
