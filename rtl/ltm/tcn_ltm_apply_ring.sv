@@ -55,7 +55,8 @@ module tcn_ltm_apply_ring
   logic               [       WordW-1:0]                  word_q;
   logic               [ PLANE_COL_W-1:0]                  write_col_q;
   logic               [ PLANE_ROW_W-1:0]                  write_row_q;
-  logic               [ RING_SLOT_W-1:0]                  write_slot_q;
+  logic               [PLANE_WORD_W-1:0][  RING_ROWS-1:0] write_lane_q;
+  logic               [    RamWidth-1:0]                  write_mask;
   logic               [      LimitW-1:0]                  write_limit;
   logic                                                   write_allowed;
   logic                                                   write;
@@ -118,13 +119,11 @@ module tcn_ltm_apply_ring
       word_q       <= '0;
       write_col_q  <= '0;
       write_row_q  <= '0;
-      write_slot_q <= '0;
     end else if (flush_i || start) begin
       beat_valid_q <= 1'b0;
       word_q       <= '0;
       write_col_q  <= '0;
       write_row_q  <= '0;
-      write_slot_q <= '0;
     end else begin
       if (plane_valid_i && plane_ready_o) begin
         beat_valid_q <= 1'b1;
@@ -138,9 +137,31 @@ module tcn_ltm_apply_ring
       if (write) begin
         write_col_q <= write_row_end ? '0 : write_col_q + 1'b1;
         if (write_row_end) begin
-          write_row_q  <= write_row_q + 1'b1;
-          write_slot_q <= next_slot(write_slot_q);
+          write_row_q <= write_row_q + 1'b1;
         end
+      end
+    end
+  end
+
+  // The ring slot being written is held one-hot in one rotating copy per bit of a word, so
+  // every write mask pin of the RAM comes from its own flop with a fanout of one per macro
+  // row. The copies never see each other's outputs, so synthesis cannot merge them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_lane_q <= {PLANE_WORD_W{RING_ROWS'(1)}};
+    end else if (flush_i || start) begin
+      write_lane_q <= {PLANE_WORD_W{RING_ROWS'(1)}};
+    end else if (write && write_row_end) begin
+      for (int b = 0; b < PLANE_WORD_W; b++) begin
+        write_lane_q[b] <= {write_lane_q[b][RING_ROWS-2:0], write_lane_q[b][RING_ROWS-1]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < RING_ROWS; lane++) begin
+      for (int b = 0; b < PLANE_WORD_W; b++) begin
+        write_mask[lane*PLANE_WORD_W+b] = write_lane_q[b][lane];
       end
     end
   end
@@ -219,11 +240,11 @@ module tcn_ltm_apply_ring
   tcn_sram_1r1w #(
       .DEPTH(PLANE_MAX_WIDTH),
       .WIDTH(RamWidth),
-      .LANES(RING_ROWS)
+      .LANES(RamWidth)
   ) u_ring (
       .clk_i  (clk_i),
       .we_i   (write),
-      .wlane_i(RING_ROWS'(1) << write_slot_q),
+      .wlane_i(write_mask),
       .waddr_i(write_col_q),
       .wdata_i({RING_ROWS{write_word}}),
       .re_i   (read && plane_i),
