@@ -11,6 +11,7 @@ dv/ltm/checkers/tcn_ltm_pyramid_checker.sv
 dv/ltm/checkers/tcn_ltm_recon_checker.sv
 dv/ltm/checkers/tcn_ltm_upsample_checker.sv
 dv/ltm/checkers/tcn_ltm_apply_checker.sv
+dv/ltm/checkers/tcn_ltm_apply_ring_checker.sv
 dv/ltm/checkers/tcn_ltm_unit_binds.sv
 dv/common/tcn_tb_axi_memory.sv
 dv/common/tcn_tb_apb_host.sv

@@ -14,6 +14,7 @@ rtl/ltm/tcn_ltm_apply_gain.sv
 rtl/ltm/tcn_ltm_apply_pack.sv
 rtl/ltm/tcn_ltm_apply.sv
 dv/ltm/checkers/tcn_ltm_apply_checker.sv
+dv/ltm/checkers/tcn_ltm_apply_ring_checker.sv
 dv/ltm/checkers/tcn_ltm_upsample_checker.sv
 dv/ltm/unit/apply/tcn_ltm_apply_binds.sv
 dv/ltm/unit/apply/tb_ltm_apply.sv
