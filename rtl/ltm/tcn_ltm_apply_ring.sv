@@ -57,6 +57,7 @@ module tcn_ltm_apply_ring
   logic               [ PLANE_ROW_W-1:0]                  write_row_q;
   logic               [PLANE_WORD_W-1:0][  RING_ROWS-1:0] write_lane_q;
   logic               [    RamWidth-1:0]                  write_mask;
+  logic               [    RamWidth-1:0]                  write_data;
   logic               [      LimitW-1:0]                  write_limit;
   logic                                                   write_allowed;
   logic                                                   write;
@@ -158,10 +159,13 @@ module tcn_ltm_apply_ring
     end
   end
 
+  // Lanes that are not written get zero data. Each lane's copy of the word then has its own
+  // gate, which drives one pin per macro row instead of one per lane and macro row.
   always_comb begin
     for (int lane = 0; lane < RING_ROWS; lane++) begin
       for (int b = 0; b < PLANE_WORD_W; b++) begin
         write_mask[lane*PLANE_WORD_W+b] = write_lane_q[b][lane];
+        write_data[lane*PLANE_WORD_W+b] = write_word[b] && write_lane_q[b][lane];
       end
     end
   end
@@ -246,7 +250,7 @@ module tcn_ltm_apply_ring
       .we_i   (write),
       .wlane_i(write_mask),
       .waddr_i(write_col_q),
-      .wdata_i({RING_ROWS{write_word}}),
+      .wdata_i(write_data),
       .re_i   (read && plane_i),
       .raddr_i(read_col_q),
       .rdata_o(ram_rdata)
