@@ -6,83 +6,61 @@ Synthesis size
 
 ``make synth`` synthesizes and times both blocks (``make synth-hdr`` and
 ``make synth-ltm``), and it fails when the worst setup slack of either is
-below 0 ps. For the merge engine it gives 449,112 standard cells after
-buffering, 60,913 of them
-flops, 234 clock-gate cells and 201 RAM macros. The flat netlist keeps the
-unit in the names of flops and macros only, so logic cells are counted for
-the whole block. Flops in the table include the clock gates.
+below 0 ps. For the merge engine it gives 456,917 standard cells after
+buffering, 62,813 of them flops and clock-gate cells, and 201 RAM macros,
+224,822 um2 in all, with a worst setup slack of +221.2 ps. The flat netlist
+keeps the unit in the names of flops and macros only, so logic cells are
+counted for the whole block.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 7 18 21 19 19
+   :widths: 28 18 18 18
 
    * - Unit
      - Flops
-     - fakeram7_2048x39
-     - fakeregfile_128x64
-     - fakeregfile_64x64
-     - fakeregfile_32x46
+     - RAM macros
+     - Macro area (um2)
    * - tcn_ingress
-     - 8,391
-     - 14
-     - 13
-     - 12
-     - 0
+     - 9,505
+     - 39
+     - 53,878.3
    * - tcn_job_ctrl
-     - 14,245
+     - 14,291
      - 0
-     - 0
-     - 0
-     - 0
+     - 0.0
    * - tcn_tile_fetch
-     - 6,180
-     - 0
+     - 6,395
      - 40
-     - 0
-     - 0
+     - 11,235.8
    * - tcn_motion_est
-     - 4,786
-     - 0
-     - 22
-     - 14
-     - 0
+     - 4,789
+     - 36
+     - 9,456.8
    * - tcn_merge
-     - 14,754
-     - 0
-     - 16
-     - 24
-     - 2
+     - 14,764
+     - 42
+     - 10,316.5
    * - tcn_denoise
-     - 8,021
-     - 22
-     - 4
-     - 4
-     - 4
+     - 8,298
+     - 34
+     - 76,982.0
    * - tcn_out_write
-     - 4,750
-     - 0
-     - 0
-     - 7
-     - 3
+     - 4,751
+     - 10
+     - 1,945.0
    * - top level
      - 20
      - 0
-     - 0
-     - 0
-     - 0
+     - 0.0
    * - total
-     - 61,147
-     - 36
-     - 95
-     - 61
-     - 9
+     - 62,813
+     - 201
+     - 163,814.5
 
-The tone-mapping engine gives 389,410 standard cells, 335,573 of them
-logic cells, and 109 RAM macros, 98,827 um2 in all. Its worst setup slack
-is -2,841.3 ps, with 3,074 failing endpoints, all in ``u_apply``. The worst
-path goes through one net of ``u_apply.u_ring`` with a fanout of 513 and
-2,560 fF, which ``repair_design`` reports among 53 capacitance violations
-but does not buffer, so ``make synth-ltm`` fails.
+The tone-mapping engine gives 399,765 standard cells, 343,937 of them
+logic cells, and 109 RAM macros, 100,286 um2 in all, with a worst setup slack
+of +513.3 ps. That run was made before the last changes to the pyramid's
+level enables and the read master's shared readies.
 
 Power
 -----
@@ -212,7 +190,8 @@ routes one part in ``build/pnr/<part>``, then reports it.
 
 ``make pnr`` first synthesizes every part of both lists, six at a time,
 and then lays them out largest first by their cell count after synthesis,
-three runs of two threads at once (``PNR_JOBS`` and ``PNR_CORES``). A part
+two runs of two threads at once (``PNR_JOBS`` and ``PNR_CORES``), because
+detailed routing of a part of 15,000 to 35,000 cells peaks at 6.5 to 10 GB. A part
 above 40,000 cells (``PNR_ALONE_CELLS``) runs alone, with the threads of
 every job, to keep within the machine's memory. A run starts beside others
 only while 8 GB (``PNR_FREE_GB``) is available. Every part runs even when

@@ -1,9 +1,10 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))parts.mk
 -include $(dir $(lastword $(MAKEFILE_LIST)))ltm_parts.mk
 
-# Three runs of two threads fit the 8-core, 24 GB build machine. A part above
+# Two runs of two threads fit the 8-core, 24 GB build machine, because detailed routing of a
+# part of 15,000 to 35,000 cells peaks at 6.5 to 10 GB. A part above
 # PNR_ALONE_CELLS after synthesis runs alone.
-PNR_JOBS ?= 3
+PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_ALONE_CELLS ?= 40000
 PNR_FREE_GB ?= 8
