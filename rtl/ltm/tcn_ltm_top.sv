@@ -87,8 +87,6 @@ module tcn_ltm_top
 
   // read streams
   logic             [RD_STREAMS-1:0]                rd_all_valid;
-  logic             [RD_STREAMS-1:0]                all_rd_ready;
-  logic             [RD_STREAMS-1:0]                shared_rd_ready;
   tcn_ltm_rd_beat_t [RD_STREAMS-1:0]                rd_all_beat;
   logic                                             luma_rd_ready;
   logic                                             recon_rd_fine_ready;
@@ -121,12 +119,6 @@ module tcn_ltm_top
 
   // the raw stream feeds the luma in full-resolution passes and the reconstruction's fine
   // rows in reconstruction passes; each consumer holds ready low outside its own passes
-  assign all_rd_ready[RD_RAW]         = luma_rd_ready;
-  assign all_rd_ready[RD_PLANE]       = apply_rd_plane_ready;
-  assign all_rd_ready[RD_COARSE_E]    = recon_rd_coarse_e_ready;
-  assign shared_rd_ready[RD_RAW]      = recon_rd_fine_ready;
-  assign shared_rd_ready[RD_PLANE]    = recon_rd_coarse_ready;
-  assign shared_rd_ready[RD_COARSE_E] = 1'b0;
 
   tcn_ltm_ctrl u_ctrl (
       .clk_i            (clk_i),
@@ -173,8 +165,9 @@ module tcn_ltm_top
       .done_o         (rd_ctrl_done),
       .idle_o         (rd_ctrl_idle),
       .beat_valid_o   (rd_all_valid),
-      .beat_ready_i   (all_rd_ready),
-      .beat_ready_shared_i(shared_rd_ready),
+      // consumers of each stream, RD_COARSE_E down to RD_RAW
+      .beat_ready_i   ({recon_rd_coarse_e_ready, apply_rd_plane_ready, luma_rd_ready}),
+      .beat_ready_shared_i({1'b0, recon_rd_coarse_ready, recon_rd_fine_ready}),
       .beat_o         (rd_all_beat),
       .err_valid_o    (rd_ctrl_err_valid),
       .err_o          (rd_ctrl_err),
