@@ -285,8 +285,8 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        after placement and time its recovery and removal checks at both
        corners.
      - ``make pnr``, whose report gives the reset's recovery and removal
-       slack of each part at both corners. 21 of the 36 parts have been
-       run to the end, and all of them meet them.
+       slack of each part at both corners. Not every part has been laid out
+       on the current RTL (see the known issues).
    * - 27
      - The fetch window replicated the frame edges with ``coord_t'(y[0])``
        inside a function. Simulation zero-extends the bit, and the

@@ -259,12 +259,14 @@ activity, for comparing parts only.
 Parts
 ~~~~~
 
-Cells are standard cells after the flow's synthesis of the part alone on
-the current RTL, and macros are counted apart. Slack is the part's worst
-setup endpoint in the ``make synth`` run of `Synthesis size`_.
-``tcn_merge_weight`` and
-``tcn_dn_filter`` have one instance per lane, and one run covers both. The
-parts hold 201 macros.
+The merge engine is laid out in 28 parts and the tone-mapping engine in 16,
+listed below. No part has a combinational path from an input to an output,
+because the port budgets give such a path no time: every output of a part is
+driven from a flop, a macro or a constant. The one exception is the glue of
+each block top, whose gates between block ports and unit pins are timed with
+the block's own port budget. The RTL of every part was checked for such
+paths with a structural script that is not part of the repository. The
+layout runs time every path.
 
 A part named ``<unit>_glue`` holds the logic of a unit top that lies in no
 submodule: the clock gate, the FIFOs, the job settings and the registers
@@ -296,248 +298,145 @@ a fixed die of 20 um by 20 um, because a die sized by the utilization of a
 few gates leaves no room for the M6 straps of the power grid. The glue of
 ``tcn_ltm_top``, if it is given one, is treated the same way.
 
-``tcn_job_queue`` (51,726 cells) is the one part above the limit, and
-``tcn_merge_drain`` and ``tcn_me_reader`` are just at it. Four parts were
-brought down by changes to the RTL: the curve banks moved from flops into
-register files (``tcn_out_curve``, 69,399 to 8,323 cells), the estimator's
-reference rows, which sat exactly at the wrapper's flop limit, moved into
-register files (``tcn_me_search``, 67,321 to 20,710), the fetch window picks
-each output lane's column before its pixels (``tcn_fetch_window``, 53,697 to
-32,471), and the job queue no longer tests the enable of its gated banks
-inside them (``tcn_job_queue``, 76,189 to 51,726).
-
 .. list-table::
    :header-rows: 1
-   :widths: 20 15 6 6 29 24
+   :widths: 26 20 54
 
    * - Part
      - Unit
-     - Cells
-     - Macros
-     - Slack before placement (ps)
-     - Layout
-   * - tcn_ingress_stream
-     - tcn_ingress
-     - 2,935
-     - 0
-     - 340
-     - failed
-   * - tcn_ingress_pyramid
-     - tcn_ingress
-     - 31,921
-     - 22
-     - 375
-     - not run
-   * - tcn_merge_accum
-     - tcn_merge
-     - 6,782
-     - 16
-     - 804
-     - passed
-   * - tcn_dn_threshold
-     - tcn_denoise
-     - 10,420
-     - 0
-     - 902
-     - passed
-   * - tcn_merge_weight
-     - tcn_merge
-     - 30,883
-     - 0
-     - 886
-     - not run
-   * - tcn_dn_filter
-     - tcn_denoise
-     - 10,058
-     - 0
-     - 887
-     - not run
-   * - tcn_merge_drain
-     - tcn_merge
-     - 35,993
-     - 2
-     - 903
-     - not run
-   * - tcn_fetch_window
-     - tcn_tile_fetch
-     - 32,471
-     - 36
-     - 900
-     - not run
-   * - tcn_fetch_sched
-     - tcn_tile_fetch
-     - 10,413
-     - 0
-     - 1,020
-     - failed
-   * - tcn_me_sched
-     - tcn_motion_est
-     - 8,789
-     - 6
-     - 872
-     - passed
-   * - tcn_me_reader
-     - tcn_motion_est
-     - 35,545
-     - 16
-     - 917
-     - not run
-   * - tcn_dn_window
-     - tcn_denoise
-     - 29,819
-     - 0
-     - 914
-     - not run
-   * - tcn_out_rect
-     - tcn_out_write
-     - 9,622
-     - 3
-     - 996
-     - passed
-   * - tcn_fetch_axi_rd
-     - tcn_tile_fetch
-     - 11,634
-     - 4
-     - 933
-     - failed
-   * - tcn_me_search
-     - tcn_motion_est
-     - 20,710
-     - 14
-     - 976
-     - not run
+     - Holds
    * - tcn_job_queue
      - tcn_job_ctrl
-     - 51,726
-     - 0
-     - 336
-     - over the limit, not run
-   * - tcn_job_regs
-     - tcn_job_ctrl
-     - 12,958
-     - 0
-     - 231
-     - not run
-   * - tcn_ingress_defect
-     - tcn_ingress
-     - 16,282
-     - 14
-     - 1,008
-     - not run
-   * - tcn_out_curve
-     - tcn_out_write
-     - 8,323
-     - 4
-     - 335
-     - passed
-   * - tcn_ingress_pack
-     - tcn_ingress
-     - 5,302
-     - 3
-     - 975
-     - passed
-   * - tcn_ingress_glue
-     - tcn_ingress
-     - 773
-     - 0
-     - 1,078
-     - passed
-   * - tcn_out_write_glue
-     - tcn_out_write
-     - 1,865
-     - 0
-     - 1,228
-     - passed
-   * - tcn_merge_stats
-     - tcn_merge
-     - 4,825
-     - 0
-     - 1,209
-     - passed
-   * - tcn_job_validate
-     - tcn_job_ctrl
-     - 3,742
-     - 0
-     - 1,269
-     - passed
-   * - tcn_out_axi_wr
-     - tcn_out_write
-     - 10,335
-     - 3
-     - 1,270
-     - not run
-   * - tcn_merge_window
-     - tcn_merge
-     - 19,510
-     - 24
-     - 1,402
-     - not run
-   * - tcn_tile_fetch_glue
-     - tcn_tile_fetch
-     - 2,190
-     - 0
-     - 1,518
-     - passed
-   * - tcn_out_stats
-     - tcn_out_write
-     - 2,329
-     - 0
-     - 1,238
-     - passed
-   * - tcn_merge_glue
-     - tcn_merge
-     - 11,516
-     - 0
-     - 1,256
-     - not run
-   * - tcn_merge_pass
-     - tcn_merge
-     - 1,403
-     - 0
-     - 1,627
-     - passed
-   * - tcn_dn_seq
-     - tcn_denoise
-     - 1,221
-     - 0
-     - 1,704
-     - passed
-   * - tcn_denoise_glue
-     - tcn_denoise
-     - 7,261
-     - 0
-     - 1,710
-     - passed
-   * - tcn_dn_store
-     - tcn_denoise
-     - 11,925
-     - 34
-     - 1,673
-     - not run
-   * - tcn_ingress_wr_arb
-     - tcn_ingress
-     - 475
-     - 0
-     - 2,004
-     - failed
-   * - tcn_motion_est_glue
-     - tcn_motion_est
-     - 1,178
-     - 0
-     - 2,116
-     - passed
+     - the descriptor queue and halt sequencer
    * - tcn_job_ctrl_glue
      - tcn_job_ctrl
-     - 212
-     - 0
-     - \-
-     - passed
+     - the registers, the validator and the unit's own logic
+   * - tcn_ingress_pyramid
+     - tcn_ingress
+     - the submodule
+   * - tcn_ingress_defect
+     - tcn_ingress
+     - the submodule
+   * - tcn_ingress_pack
+     - tcn_ingress
+     - the submodule
+   * - tcn_ingress_glue
+     - tcn_ingress
+     - the stream front end, the write arbiter, the FIFOs and the clock gate
+   * - tcn_fetch_window
+     - tcn_tile_fetch
+     - the submodule
+   * - tcn_fetch_axi_rd
+     - tcn_tile_fetch
+     - the submodule
+   * - tcn_fetch_sched
+     - tcn_tile_fetch
+     - the submodule
+   * - tcn_tile_fetch_glue
+     - tcn_tile_fetch
+     - the unit's own logic
+   * - tcn_me_reader
+     - tcn_motion_est
+     - the submodule
+   * - tcn_me_search
+     - tcn_motion_est
+     - the submodule
+   * - tcn_me_sched
+     - tcn_motion_est
+     - the submodule
+   * - tcn_motion_est_glue
+     - tcn_motion_est
+     - the unit's own logic
+   * - tcn_merge_window
+     - tcn_merge
+     - the submodule
+   * - tcn_merge_weight
+     - tcn_merge
+     - one instance per lane, one run covers both
+   * - tcn_merge_accum
+     - tcn_merge
+     - the submodule
+   * - tcn_merge_drain
+     - tcn_merge
+     - the submodule
+   * - tcn_merge_stats
+     - tcn_merge
+     - the submodule
+   * - tcn_merge_pass
+     - tcn_merge
+     - the submodule
+   * - tcn_merge_glue
+     - tcn_merge
+     - the unit's own logic
+   * - tcn_dn_window
+     - tcn_denoise
+     - the submodule
+   * - tcn_dn_store
+     - tcn_denoise
+     - the submodule
+   * - tcn_dn_threshold
+     - tcn_denoise
+     - the submodule
+   * - tcn_dn_filter
+     - tcn_denoise
+     - one instance per lane, one run covers both
+   * - tcn_denoise_glue
+     - tcn_denoise
+     - the sequencer, the input and bypass FIFOs and the unit's own logic
+   * - tcn_out_write_glue
+     - tcn_out_write
+     - the whole unit
    * - tcn_hdr_top_glue
      - tcn_hdr_top
-     - 1
-     - 0
-     - \-
-     - failed
+     - the reset gates of the ready ports, the curve bank decode and the APB read data mux
+   * - tcn_ltm_divide
+     - tcn_ltm_upsample
+     - the submodule
+   * - tcn_ltm_upsample_glue
+     - tcn_ltm_upsample
+     - the upsampler's own logic, in both the reconstruction and the apply unit
+   * - tcn_ltm_hist
+     - tcn_ltm_luma
+     - the submodule
+   * - tcn_ltm_luma_g0
+     - tcn_ltm_luma
+     - the submodule
+   * - tcn_ltm_luma_glue
+     - tcn_ltm_luma
+     - the unit's own logic
+   * - tcn_ltm_apply_ring
+     - tcn_ltm_apply
+     - the submodule
+   * - tcn_ltm_apply_glue
+     - tcn_ltm_apply
+     - the taps, the gain, the packer and the unit's own logic
+   * - tcn_ltm_recon_write
+     - tcn_ltm_recon
+     - the submodule
+   * - tcn_ltm_recon_glue
+     - tcn_ltm_recon
+     - the ingest, ring, feed and detail stages and the unit's own logic
+   * - tcn_ltm_pyramid_level
+     - tcn_ltm_pyramid
+     - one run covers the five levels at the largest width
+   * - tcn_ltm_pyramid_glue
+     - tcn_ltm_pyramid
+     - the level writers and the unit's own logic
+   * - tcn_ltm_ctrl_validate
+     - tcn_ltm_ctrl
+     - the submodule
+   * - tcn_ltm_ctrl_glue
+     - tcn_ltm_ctrl
+     - the registers, the queue, the curve banks and the sequencer
+   * - tcn_ltm_rd_glue
+     - tcn_ltm_rd
+     - the whole unit
+   * - tcn_ltm_wr_glue
+     - tcn_ltm_wr
+     - the whole unit
+   * - tcn_ltm_top_glue
+     - tcn_ltm_top
+     - the reset gates of the AXI ready ports
 
 Results
 ~~~~~~~
@@ -565,372 +464,59 @@ the peak of its largest step.
      - Power (mW)
      - Time (h:mm)
      - Memory (GB)
-   * - tcn_ingress_stream
-     - 4,122
-     - 0
-     - 438
-     - 5.6%
-     - -827.5
-     - -397.4
-     - 12.5
-     - 5.9
-     - 0
-     - 0.27
-     - 0:26
-     - 6.1
-   * - tcn_merge_accum
-     - 8,601
-     - 16
-     - 5,486
-     - 46.4%
-     - 446.7
-     - 869.8
-     - 69.3
-     - 9.4
-     - 0
-     - 6.03
-     - 0:42
-     - 4.5
-   * - tcn_fetch_sched
-     - 12,567
-     - 0
-     - 1,621
-     - 51.3%
-     - -362.3
-     - -165.6
-     - 84.8
-     - -4.6
-     - 0
-     - 4.33
-     - 0:38
-     - 3.8
-   * - tcn_ingress_wr_arb
-     - 1,073
-     - 0
-     - 131
-     - 30.8%
-     - -147.9
-     - -68.7
-     - 77.7
-     - 10.3
-     - 0
-     - 0.07
-     - 0:06
-     - 1.2
-   * - tcn_dn_seq
-     - 1,555
-     - 0
-     - 208
-     - 54.8%
-     - -231.5
-     - -111.2
-     - 95.7
-     - 12.4
-     - 0
-     - 0.26
-     - 0:15
-     - 1.3
-   * - tcn_merge_pass
-     - 2,664
-     - 0
-     - 344
-     - 69.9%
-     - -312.6
-     - -143.0
-     - 103.9
-     - 14.1
-     - 0
-     - 0.39
-     - 0:24
-     - 4.5
-   * - tcn_out_stats
-     - 2,599
-     - 0
-     - 360
-     - 48.9%
-     - 572.2
-     - 816.7
-     - 23.9
-     - 51.4
-     - 0
-     - 0.54
-     - 0:10
-     - 1.6
-   * - tcn_dn_threshold
-     - 10,280
-     - 0
-     - 1,374
-     - 45.7%
-     - 611.5
-     - 1,272.7
-     - 36.2
-     - 38.7
-     - 0
-     - 4.69
-     - 0:27
-     - 3.8
-   * - tcn_fetch_axi_rd
-     - 14,458
-     - 4
-     - 2,925
-     - 49.3%
-     - -283.2
-     - -142.2
-     - 59.6
-     - 11.0
-     - 0
-     - 5.18
-     - 0:26
-     - 5.1
-   * - tcn_ingress_glue
-     - 879
-     - 0
-     - 115
-     - 48.4%
-     - 836.5
-     - 945.9
-     - 85.5
-     - 38.6
-     - 0
-     - 0.17
-     - 0:18
-     - 1.2
    * - tcn_hdr_top_glue
-     - 4
+     - 222
      - 0
-     - 0
-     - 0.2%
-     - -83.5
-     - -38.8
-     - 72.8
-     - 36.3
-     - 0
-     - 0.00
-     - 0:05
-     - 0.9
-   * - tcn_job_ctrl_glue
-     - 296
-     - 0
-     - 27
-     - 56.8%
-     - 670.0
-     - 883.7
-     - 387.1
-     - 319.4
+     - 18
+     - 5.7%
+     - 170.1
+     - 362.6
+     - 63.9
+     - 30.5
      - 0
      - 0.01
-     - 0:02
-     - 1.0
-   * - tcn_job_validate
-     - 4,409
+     - 0:10
+     - 0.9
+   * - tcn_ltm_top_glue
+     - 7
      - 0
-     - 518
-     - 11.2%
-     - 230.3
-     - 662.3
-     - 18.0
-     - 51.7
+     - 1
+     - 0.2%
+     - 426.1
+     - 476.7
+     - 344.7
+     - 301.4
      - 0
-     - 0.97
-     - 0:12
-     - 3.4
-   * - tcn_motion_est_glue
-     - 1,457
-     - 0
-     - 201
-     - 51.0%
-     - 873.4
-     - 962.1
-     - 103.9
-     - 51.2
-     - 0
-     - 0.32
-     - 0:13
-     - 1.3
-   * - tcn_out_write_glue
-     - 3,379
-     - 0
-     - 399
-     - 26.3%
-     - -269.4
-     - -122.5
-     - 74.4
-     - 11.8
-     - 0
-     - 0.39
-     - 0:18
-     - 1.9
-   * - tcn_denoise_glue
-     - 8,639
-     - 0
-     - 1,048
-     - 12.6%
-     - 652.3
-     - 855.1
-     - 104.1
-     - 51.6
-     - 0
-     - 0.93
-     - 1:35
-     - 6.2
-   * - tcn_me_sched
-     - 11,448
-     - 6
-     - 3,012
-     - 48.7%
-     - 251.9
-     - 1,053.6
-     - 23.3
-     - 11.2
-     - 0
-     - 3.86
-     - 2:24
-     - 4.2
-   * - tcn_out_rect
-     - 10,020
-     - 3
-     - 1,655
-     - 47.1%
-     - 805.6
-     - 985.0
-     - 28.2
-     - 12.2
-     - 0
-     - 6.37
-     - 1:15
-     - 3.6
-   * - tcn_tile_fetch_glue
-     - 2,192
-     - 0
-     - 304
-     - 45.9%
-     - 843.3
-     - 950.8
-     - 104.0
-     - 51.5
-     - 0
-     - 0.56
-     - 0:24
-     - 1.6
-   * - tcn_merge_stats
-     - 5,052
-     - 0
-     - 690
-     - 47.4%
-     - 575.1
-     - 831.9
-     - 11.7
-     - 49.2
-     - 0
-     - 0.85
-     - 0:15
-     - 3.6
-   * - tcn_ingress_pack
-     - 5,997
-     - 3
-     - 1,553
-     - 47.2%
-     - 734.7
-     - 898.3
-     - 26.0
-     - 0.6
-     - 0
-     - 6.03
-     - 0:22
-     - 3.3
-   * - tcn_out_curve
-     - 8,816
-     - 4
-     - 1,999
-     - 46.6%
-     - 488.4
-     - 907.1
-     - 10.6
-     - 36.1
-     - 0
-     - 5.24
-     - 0:25
-     - 4.1
+     - 0.00
+     - 0:19
+     - 0.9
 
-Every part of the table was laid out from the current RTL. Eight of them
-were laid out under the port budgets described above.
-``tcn_ingress_stream``, ``tcn_merge_accum``, ``tcn_fetch_sched`` and
-``tcn_fetch_axi_rd`` ran before the hold buffers were allowed, with a 20 ps
-hold margin for the second run of ``tcn_merge_accum``.
-``tcn_ingress_wr_arb``, ``tcn_dn_seq``, ``tcn_merge_pass`` and
-``tcn_out_write_glue`` ran with the hold buffers and the 20 ps margin, the
-first three in one ``make pnr`` with ``PNR_JOBS=2`` and the fourth alone,
-all with ``PNR_CORES=2`` beside other work. They meet hold at both corners
-(10.3 ps to 14.1 ps at BC). ``tcn_merge_accum`` meets setup and hold at both
-corners. The other seven fail setup on paths that cross them from an input
-to an output, which the budgets give no time: ``free_slots_i`` to
-``req_valid_o`` in ``tcn_fetch_sched``, ``job_i`` to ``beat_o``,
-``frame_push_o`` and ``job_last_o`` in ``tcn_ingress_stream``, the client
-data to ``dat_o`` in ``tcn_ingress_wr_arb``, and ``m_axi_arready_i`` to
-``win_req_ready_o`` in ``tcn_fetch_axi_rd``. In the four parts run with the
-hold buffers, the worst path to every failing endpoint starts at an input
-port (196 endpoints in ``tcn_ingress_wr_arb``, 7 in ``tcn_dn_seq``, 9 in
-``tcn_merge_pass`` and 209 in ``tcn_out_write_glue``). The reset figures of the
-report take every path from ``rst_ni``, and in two parts the worst of
-them also crosses the part to an output: ``rst_ni`` to ``job_last_o`` in
-``tcn_ingress_stream`` (-682.8 ps at WC, -311.1 ps at BC) and ``rst_ni``
-to ``m_axi_rready_o`` in ``tcn_fetch_axi_rd`` (-66.6 ps and -32.3 ps).
-Their recovery and removal checks are met. ``tcn_fetch_sched`` misses
-hold at BC on outputs held for the neighbour's 130 ps, and a second run
-with the 20 ps hold margin stopped in the clock tree step at the flow's
-buffer limit, so its row is the first run. ``tcn_merge_accum`` and
-``tcn_fetch_sched`` ran two at a time with ``PNR_CORES=2`` beside other
-work. ``tcn_fetch_axi_rd`` (``PNR_CORES=4``)
-and ``tcn_ingress_stream`` (``PNR_CORES=2``) ran together beside ``make
-synth``. The other 13 rows were laid out under earlier budgets of 780 ps
-maximum on each side of a port, at the ideal edge of ``clk_i`` for every
-part but the glue parts, and bound no path between parts. The glue parts
-were timed at one of their own flops, except ``tcn_job_ctrl_glue``, which
-has no flop and is timed at ``clk_i``. ``tcn_job_ctrl_glue`` has no
-sequential cells, so its reset recovery and removal figures do not apply.
-The small parts and the glue parts were run with ``PNR_CORES=2`` or 4, one
-run at a time except the second run of ``tcn_ingress_glue``, which ran
-beside another small part.
+These are the only parts laid out to the end from the RTL and the flow
+settings of this release, each with ``make pnr PART=<part>`` and
+``PNR_CORES=1`` beside other runs. Both meet setup and hold at both corners
+with no DRC violation.
 
-The glue parts first stopped in the clock tree step, where no tree had been
-built behind the clock gate and hold repair reached the flow's buffer limit.
-With the port buffers removed and the gated neighbours timed at the gate
-output, four of them pass. Their hold repair inserts many buffers (139 in
-``tcn_ingress_glue``) on inputs from the free-running side (``u_stream``, the
-job controller and ``rst_ni``), which reach flops with a clock latency near
-240 ps, because CTS delays the free-running flops to the latency of the
-gated tree. ``tcn_out_write_glue`` and ``tcn_denoise_glue`` failed there:
-hold repair after CTS reached the flow's buffer limit with the worst hold
-slack at -25 ps and -82 ps, on flops of the glue that take data from the
-free-running side and from neighbours' ports timed at ``clk_i``. In the block
-the flops at both ends of a port are leaves of one balanced clock tree, so
-the constraints now time every data port of a glue part against the clock
-at one of the part's own flops behind the gate, not at the ideal edge of
-``clk_i``. With that, both parts and ``tcn_motion_est_glue`` pass with hold
-slack above 37 ps at both corners, and no minimum delay was dropped.
-A later run of ``tcn_out_write_glue`` under the budgets of half the period
-stopped in the clock tree step again, at the buffer limit with 679 BUFx2
-inserted and the worst hold slack at -40.7 ps. With the hold buffers it
-passes that step with about 350 of them.
+Six more parts ran past the clock tree step and were stopped in detailed
+routing, so they have no result. ``tcn_me_search``, ``tcn_dn_window`` and
+``tcn_merge_drain`` were killed when the machine ran out of memory, with up
+to six layout runs and the simulation builds on it, ``tcn_ingress_defect``
+was stopped to free memory, and ``tcn_job_ctrl_glue`` was stopped because
+its RTL changed after it started. ``tcn_out_write_glue`` stopped when the
+build machine's disk filled. After the clock tree step their worst
+setup slack at WC was 659.6 ps, 742.6 ps, 474.7 ps, 4.6 ps, 73.3 ps and
+170.2 ps,
+with hold repaired. ``tcn_merge_weight``, whose RTL did not change,
+was laid out before the hold buffers were allowed and met setup and hold at
+both corners with no DRC violation (setup 46.1 ps at WC and 697.3 ps at BC,
+hold 79.3 ps and 20.7 ps), but its report predates the count of unrouted
+nets, so it is not counted here.
 
-``tcn_hdr_top_glue`` holds the one gate of the current top, which combines
-the idle outputs of the merge and denoise units into ``mg_jc_idle_i`` of the
-job controller. It ran alone with ``PNR_CORES=2`` beside other work, meets
-hold at both corners and fails setup on that path between two units
-(-83.5 ps at WC), which the part budget gives no time. It has no sequential
-cells. A scratch copy of the top that also gates ``s_axis_tready_o`` and
-``m_axi_bready_o`` with ``rst_ni`` gave those outputs 780 ps output delays
-and 422 ps of setup slack at WC.
+Every other part, and every part of the tone-mapping engine, has not been
+laid out since the changes that removed the paths across parts, and a full
+``make pnr`` has not been run, so its time is not known. By the rates above
+it is about a day on the build machine at two runs at a time.
+``tcn_job_queue`` (about 52,000 cells) runs alone.
 
-15 of the 37 parts have not been laid out: ``tcn_ingress_pyramid``,
-``tcn_merge_weight``, ``tcn_dn_filter``, ``tcn_merge_drain``,
-``tcn_fetch_window``, ``tcn_me_reader``, ``tcn_dn_window``,
-``tcn_me_search``, ``tcn_job_queue``, ``tcn_job_regs``,
-``tcn_ingress_defect``, ``tcn_out_axi_wr``, ``tcn_merge_window``,
-``tcn_merge_glue``, ``tcn_dn_store``. At the rate of the runs above, one run
-at a time, they need about a day and a half of the machine. No layout of the
-whole block as one exists, and each part is timed against the port budget of
-the constraints, not against its neighbours.
 
 Gate-level simulation
 ---------------------

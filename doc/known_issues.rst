@@ -14,23 +14,16 @@ Features not complete
    * - Item
      - State
    * - Layout
-     - ``make pnr`` lays the block out in 36 parts, the submodules of the
-       seven units and the own logic of each unit top, because every unit
-       is above the 35,000 cells that one run may take on the build
-       machine. 21 parts have been run to the end. Five of them, whose RTL
-       changed, were run under the port budgets now in force (see Timing at
-       2.60 ns below): ``tcn_merge_accum`` meets setup and hold at both
-       corners, and ``tcn_fetch_axi_rd``, ``tcn_fetch_sched``,
-       ``tcn_ingress_stream`` and ``tcn_ingress_wr_arb`` fail setup on paths
-       that cross them from an input to an output. The other 16 were run
-       under earlier budgets of 780 ps on each side of a port and meet
-       setup and hold at both corners with no DRC violation, but those
-       budgets add up to 1.4 T across a port, so their figures bound no
-       path between parts. The
-       figures are in the Layout section of Implementation results. 15
-       parts have not been laid out, among them ``tcn_merge_weight``, and
-       ``tcn_job_queue`` (51,726 cells) needs the machine alone. No layout
-       of the whole block as one exists.
+     - ``make pnr`` lays the merge engine out in 28 parts and the
+       tone-mapping engine in 16, the submodules of the units, the own logic
+       of each unit top and the own logic of each block top, because every
+       unit is above what one run can take on the build machine. No part
+       has a combinational path from an input to an output. Laid out to the end on the RTL of this release, the glue parts of the two block tops (``tcn_hdr_top_glue`` and ``tcn_ltm_top_glue``) meet setup and hold at both corners with no DRC violation. Six more parts (``tcn_out_write_glue``, ``tcn_merge_drain``, ``tcn_me_search``, ``tcn_dn_window``, ``tcn_ingress_defect`` and ``tcn_job_ctrl_glue``) had positive setup slack after the clock tree step but were stopped in detailed routing when the build machine ran out of memory or disk, so they have no result.
+       The other parts of the merge engine and every part of the
+       tone-mapping engine have not been laid out since the RTL changes
+       that removed those paths, so ``make pnr`` is not shown to pass. No
+       layout of either block as one exists, and the wires between parts are
+       timed in no run.
 
 Targets missed or not measured
 ------------------------------
@@ -42,31 +35,17 @@ Targets missed or not measured
    * - Target
      - State
    * - Timing at 2.60 ns on ASAP7
-     - Met by the whole block only before placement (see ``make synth`` in
-       the README's results), with ideal clocks, no wires and data pins
-       only, after ``repair_design`` has buffered the nets above the
-       library's slew and capacitance limits. The reset is left out of that
-       timing and driven by an ideal edge, because it has no buffer tree
-       before placement. Hold is not checked there. After routing, 384 MHz
-       is not shown. Each layout part is timed against port budgets of half
-       the period on each side, which add up for a path from a flop in one
-       part to a flop in the next, but give no time to a path that crosses
-       a part from an input to an output, and none to the wires between
-       parts. Such paths exist: ``free_slots_i`` to ``req_valid_o`` in
-       ``tcn_fetch_sched`` (-362 ps at WC), ``job_i`` and ``rst_ni`` to
-       ``beat_o``, ``frame_push_o`` and ``job_last_o`` in
-       ``tcn_ingress_stream`` (-828 ps at WC), the client data and valid to
-       ``dat_o`` and ``dat_valid_o`` in ``tcn_ingress_wr_arb`` (-147 ps at
-       WC), and ``m_axi_arready_i`` to ``win_req_ready_o`` and ``rst_ni`` to
-       ``m_axi_rready_o`` in ``tcn_fetch_axi_rd`` (-283 ps at WC). No
-       uniform budget can give such a path time, because a path through one
-       part needs four budgets to add up to two periods. Bounding them needs budgets per port or a timing of the
-       block over the parts' netlists, and neither exists.
-       ``tcn_fetch_sched`` also misses hold at the BC corner by 4.6 ps on
-       outputs held for the neighbour's minimum input delay. A second run
-       of it with a 20 ps hold margin stopped in the clock tree step at the
-       flow's buffer limit. The 16 parts laid out under the
-       earlier budgets bound no path between parts.
+     - Met by both blocks before placement (see ``make synth`` in the
+       README's results), with ideal clocks, no wires and data pins only,
+       after ``repair_design`` has buffered the nets above the library's
+       slew and capacitance limits. The reset is left out of that timing and
+       driven by an ideal edge, because it has no buffer tree before
+       placement. Hold is not checked there. After routing, 384 MHz is shown
+       only for the parts in the Layout item above, each against port
+       budgets of half the period on each side. The budgets add up for a
+       path from a flop in one part to a flop in the next, and no part has a
+       path across it from an input to an output, but the wires between
+       parts are timed in no run.
    * - Never more than 4 LSB off a float model
      - Missed at near ties of the weight's rounding. Where an alternate's
        exact penalty lies that close to a tie (interface specification,
@@ -181,6 +160,15 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Cycle timing differs between simulation builds
+     - The merge engine's top-level cases do not run cycle for cycle the
+       same in the plain and in the coverage build of the testbench, with
+       the same seeds. ``error_read_decerr`` started its first merge two
+       cycles apart in the two builds, and answered its error with 16 and
+       with 15 reads outstanding. The case now places its error by
+       occupancy, so its check holds in both. The cause, an order of
+       evaluation that differs between the builds in the testbench or
+       around the clock gates, has not been found.
    * - Macro count
      - ``make synth`` places 201 RAM macros, where tens were planned: the
        fetcher 40 (its row store 36, its reorder buffer 4), the merge 42,
@@ -317,15 +305,11 @@ Tone-mapping engine
    * - Coverage
      - ``make coverage`` measures the merge engine only. The tone-mapping
        engine's line, branch and cover-point figures have not been taken.
-   * - Synthesis, power, layout and gate level
-     - ``make synth``, ``make power``, ``make pnr`` and ``make gls`` run on
-       the merge engine only. The tone-mapping engine has not been
-       synthesized as a whole, so its slack, size, idle-gap power and
-       energy per frame are not measured. Synthesized alone before the
-       range weight grew to 16 bits, ``tcn_ltm_upsample`` took about 58,000
-       cells and ``tcn_ltm_recon`` about 100,000 with +701 ps of slack at
-       2.60 ns, and after it the upsample alone has +830 ps. The block is
-       therefore well above what one layout run can take and needs parts.
+   * - Power and gate level
+     - ``make power`` and ``make gls`` run on the merge engine only, so the
+       tone-mapping engine's idle-gap power and energy per frame are not
+       measured and its netlist has not been simulated. ``make synth`` and
+       ``make pnr`` cover it (see Layout above).
    * - Sixteen reads outstanding in every pass
      - The read master gives the raw stream 8 IDs and each plane stream 4,
        so a pass holds at most 8 reads outstanding with one stream (the

@@ -69,22 +69,20 @@ and mutant table (`dv/`), the register header (`sw/`), the synthesis,
 power, layout and gate-level flows (`syn/`, `dv/gls/`) and the documents
 below. The known issues list no missing or reduced feature. The
 figures are in the tables below, each beside its target and the case or
-make target that measured it. The synthesis, power and gate-level figures
-and the last CI run are from the RTL of this release.
+make target that measured it. The synthesis figures and the last CI run
+are from the RTL of this release. The power and gate-level figures are from
+the RTL before the changes that removed the paths across layout parts, and
+have not been measured again.
 
 Not met or not run in this release, each with its entry in the known
 issues:
 
-- Layout and timing after routing: the block is laid out in 36 parts, and
-  384 MHz after routing is not shown. 21 parts have been run to the end.
-  Five of them were run under port budgets that add up to one period
-  across a port: `tcn_merge_accum` meets setup and hold, and
-  `tcn_fetch_axi_rd`, `tcn_fetch_sched`, `tcn_ingress_stream` and
-  `tcn_ingress_wr_arb` fail setup by up to 828 ps on paths that cross a
-  part from an input to an output, which such budgets give no time. The
-  other 16 meet setup and hold under earlier budgets that add up to 1.4
-  periods, so their figures bound no path between parts. 15 parts have not
-  been laid out, and no layout of the whole block as one exists.
+- Layout and timing after routing: the merge engine is laid out in 28
+  parts and the tone-mapping engine in 16, and 384 MHz after routing is
+  not shown for either. No part has a path from an input to an output,
+  which the port budgets give no time. Laid out to the end on the RTL of this release, the glue parts of the two block tops (`tcn_hdr_top_glue` and `tcn_ltm_top_glue`) meet setup and hold at both corners with no DRC violation. Six more parts (`tcn_out_write_glue`, `tcn_merge_drain`, `tcn_me_search`, `tcn_dn_window`, `tcn_ingress_defect` and `tcn_job_ctrl_glue`) had positive setup slack after the clock tree step but were stopped in detailed routing when the build machine ran out of memory or disk, so they have no result. The other parts
+  have not been laid out since that change, and `make pnr` has not been
+  run in full.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.142 of the ideal bytes against at
   most 1.12.
@@ -137,6 +135,7 @@ make mutants # deliberate one-line faults against the tests that should catch th
 make synth   # stock-flow synthesis for ASAP7 and slow-corner timing, outside CI
 make power   # power of the synthesized netlist from simulated activity, outside CI
 make pnr PART=tcn_merge_accum  # layout of one part, outside CI
+make pnr     # layout of every part of both blocks, two at a time, outside CI
 make pnr-report  # one row for every layout part run so far
 make gls     # four-state simulation of the synthesized netlist, outside CI
 ```
@@ -144,8 +143,8 @@ make gls     # four-state simulation of the synthesized netlist, outside CI
 `make lint`, `make elab` and `make test` cover both blocks. `BLOCK=hdr` or
 `BLOCK=ltm` gives lint and elaboration one block, and
 `scripts/run_tests.py --block hdr` or `--block ltm` runs one block's tests.
-`make formal` proves rules of both blocks, and `make coverage`, `make synth`,
-`make power`, `make pnr` and `make gls` cover the merge engine only.
+`make formal`, `make synth` and `make pnr` cover both blocks, and
+`make coverage`, `make power` and `make gls` cover the merge engine only.
 
 CI runs `.ci/run` on a clean clone, which calls `make lint`, `make elab`
 and `make formal` beside `make coverage test`, and then `make mutants`. It
@@ -154,10 +153,12 @@ must finish within 45 minutes on 8 cores and 75 minutes on 2. Given together,
 testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
-module. Its last run on a clean clone of this code, with both blocks on
-eight cores, took 13 minutes and ended with 149 passed, 0 failed, and all 62
-mutants killed, proved or waived. The same run pinned to two cores with
-`taskset -c 0,1` took 37 minutes with the same result.
+module. Its last run on a clean clone of this code, on eight cores beside
+layout runs, passed `make lint`, `make elab`, `make formal`, `make coverage`
+and every test, and failed `make mutants`, because the build machine's disk
+filled during the mutant builds. The mutants have not been run again on this
+code, and the two-core time has not been measured again (37 minutes on the
+code before the changes).
 
 ## Measured results
 
@@ -194,10 +195,10 @@ bytes per pixel, and the output and statistics written once.
 | RTL branches covered | >= 90% | 98.1% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 32 rows, 31 drawn and 1 found outside the draws: 27 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 231.3 ps | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: under budgets that add up, 1 of 5 parts run meets it and 4 fail setup by up to 828 ps on paths through a part; 16 parts meet it under budgets that bound no path between parts; 15 parts not run | `make pnr` |
-| Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
-| Idle gap over active dynamic power | <= 10% | 0.42% | `make power` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 221.2 ps (merge engine), 513.3 ps before the last two changes to its RTL (tone-mapping engine) | `make synth` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: 2 of 44 parts run to the end on this RTL, both met; the others not laid out since the changes (see known issues) | `make pnr` |
+| Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs, on the RTL before the last changes | `make gls` |
+| Idle gap over active dynamic power | <= 10% | 0.42%, on the RTL before the last changes | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 27.86 mW (0.118 mW in the gap) | `make power` |
 | Energy per merged 128x64 frame, dynamic and leakage | none | 2.45 uJ (1.25 uJ dynamic) | `make power` |
 | Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.48 mJ (1.26 mJ dynamic) | `make power` |
@@ -210,12 +211,13 @@ issues list what is short of its target.
 
 ## Implementation
 
-`make synth` synthesizes the merge engine for ASAP7 with the stock flow and
-times the netlist at the slow corner before placement. `make power` takes
-that netlist into OpenSTA with the register activity of a simulated
-`power_video` run and reports the power of the job windows and of the idle
-gaps. `make pnr PART=<part>` lays out one of the block's 36 parts, and
-`make pnr` runs them all in turn. `make gls` simulates the synthesized
+`make synth` synthesizes both blocks for ASAP7 with the stock flow and
+times each netlist at the slow corner before placement. `make power` takes
+the merge engine's netlist into OpenSTA with the register activity of a
+simulated `power_video` run and reports the power of the job windows and of
+the idle gaps. `make pnr PART=<part>` lays out one of the 28 parts of the
+merge engine or the 16 of the tone-mapping engine, and `make pnr` runs them
+all, two at a time. `make gls` simulates the merge engine's synthesized
 netlist in Icarus Verilog and compares its output with the reference model.
 These flows run outside CI.
 [Implementation results](doc/implementation.rst) gives their settings and
@@ -301,8 +303,8 @@ mid-pass run bit-exact in their cases (see the test plan).
 
 The tone-mapping engine's write master and the order of its plane and output
 rows have no SymbiYosys proof yet. The engine has no coverage figure, and it
-has not been synthesized, measured for power, laid out or simulated at gate
-level: `make coverage`, `make synth`, `make power`, `make pnr` and `make gls`
-cover the merge engine only. The known issues list these and the engine's
+has not been measured for power, laid out or simulated at gate level:
+`make coverage`, `make power` and `make gls` cover the merge engine only, and
+no part of it has been laid out. The known issues list these and the engine's
 weaknesses.
 
