@@ -5,7 +5,8 @@ module tcn_axis_checker (
     input logic        s_axis_tready_i,
     input logic [31:0] s_axis_tdata_i,
     input logic [ 3:0] s_axis_tuser_i,
-    input logic        s_axis_tlast_i
+    input logic        s_axis_tlast_i,
+    input logic        halted_i
 );
 
   logic first_cycle_q;
@@ -20,6 +21,9 @@ module tcn_axis_checker (
 
   assert property (@(posedge clk_i) rst_ni && first_cycle_q |-> s_axis_tready_i)
   else $error("tready low in the first cycle after reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halted_i |-> s_axis_tready_i)
+  else $error("tready low while halted");
 
   // source side
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,7 +46,8 @@ bind tcn_hdr_top tcn_axis_checker u_axis_checker (
     .s_axis_tready_i(s_axis_tready_o),
     .s_axis_tdata_i (s_axis_tdata_i),
     .s_axis_tuser_i (s_axis_tuser_i),
-    .s_axis_tlast_i (s_axis_tlast_i)
+    .s_axis_tlast_i (s_axis_tlast_i),
+    .halted_i       (u_job_ctrl.halted)
 );
 
 bind tcn_hdr_top tcn_apb_checker u_apb_checker (

@@ -123,10 +123,10 @@ module tcn_ingress_stream
   // start of frame right behind the last beat belongs to the next queued job
   assign settling             = (settle_q != '0) && !job_active_q;
 
-  // Ready is a flop loaded with next cycle's value, so a halt raises it one cycle late. The top
-  // masks it while reset is asserted.
+  // ready is a flop loaded with the next cycle's value. the top masks it with reset and raises
+  // it with the halt, which reaches the flop a cycle late, so a halt accepts beats here too.
   assign s_axis_tready_o      = tready_q;
-  assign accept               = s_axis_tvalid_i && tready_q;
+  assign accept               = s_axis_tvalid_i && (tready_q || halt_i);
   assign candidate            = hold_valid_q ? hold_q : input_beat;
   assign candidate_valid      = hold_valid_q ? (!pad_q && !settling) : accept;
 

@@ -220,8 +220,9 @@ module tcn_hdr_top
       ? {2'd0, ow_jc_curve_data[1], 2'd0, ow_jc_curve_data[0]}
       : jc_apb_prdata;
 
-  // ready ports, low in reset and high from the first cycle after it
-  assign s_axis_tready_o = rst_ni && in_axis_tready;
+  // ready ports, low in reset and high from the first cycle after it. the ingress loads its
+  // ready flop from the halt a cycle late, so the halt itself raises the stream ready.
+  assign s_axis_tready_o = rst_ni && (in_axis_tready || jc_all_halt);
   assign m_axi_rready_o  = rst_ni && tf_axi_rready;
   assign m_axi_bready_o  = rst_ni && ow_axi_bready;
 
