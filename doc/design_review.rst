@@ -685,5 +685,7 @@ drives them yet.
        level count are registered, the read master forms the shared ready
        itself, and the block top keeps only the reset gates of the AXI
        readies, laid out as ``tcn_ltm_top_glue``.
-     - ``make pnr`` (no part of this engine has been laid out yet); the
-       engine's suite passes with the new latencies
+     - ``make pnr``, in which ``tcn_ltm_top_glue`` meets setup and hold at
+       both corners. The engine's other parts have not been laid out since
+       the change (see the known issues). The engine's suite passes with the
+       new latencies.

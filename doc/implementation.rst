@@ -295,8 +295,8 @@ unit black-boxed. Its ports that are ports of the block keep the block's
 integration budget, and its ports that stand for unit pins (those that
 ``glue_ports.txt`` gives as bits of a box pin) take the part budget. It has
 a fixed die of 20 um by 20 um, because a die sized by the utilization of a
-few gates leaves no room for the M6 straps of the power grid. The glue of
-``tcn_ltm_top``, if it is given one, is treated the same way.
+few gates leaves no room for the M6 straps of the power grid.
+``tcn_ltm_top_glue`` is treated the same way.
 
 .. list-table::
    :header-rows: 1
@@ -511,10 +511,10 @@ both corners with no DRC violation (setup 46.1 ps at WC and 697.3 ps at BC,
 hold 79.3 ps and 20.7 ps), but its report predates the count of unrouted
 nets, so it is not counted here.
 
-Every other part, and every part of the tone-mapping engine, has not been
-laid out since the changes that removed the paths across parts, and a full
-``make pnr`` has not been run, so its time is not known. By the rates above
-it is about a day on the build machine at two runs at a time.
+Every other part, including the other 15 parts of the tone-mapping engine,
+has not been laid out since the changes that removed the paths across parts,
+and a full ``make pnr`` has not been run, so its time is not known. By the
+rates above it is about a day on the build machine at two runs at a time.
 ``tcn_job_queue`` (about 52,000 cells) runs alone.
 
 

@@ -18,12 +18,17 @@ Features not complete
        tone-mapping engine in 16, the submodules of the units, the own logic
        of each unit top and the own logic of each block top, because every
        unit is above what one run can take on the build machine. No part
-       has a combinational path from an input to an output. Laid out to the end on the RTL of this release, the glue parts of the two block tops (``tcn_hdr_top_glue`` and ``tcn_ltm_top_glue``) meet setup and hold at both corners with no DRC violation. Six more parts (``tcn_out_write_glue``, ``tcn_merge_drain``, ``tcn_me_search``, ``tcn_dn_window``, ``tcn_ingress_defect`` and ``tcn_job_ctrl_glue``) had positive setup slack after the clock tree step but were stopped in detailed routing when the build machine ran out of memory or disk, so they have no result.
-       The other parts of the merge engine and every part of the
-       tone-mapping engine have not been laid out since the RTL changes
-       that removed those paths, so ``make pnr`` is not shown to pass. No
-       layout of either block as one exists, and the wires between parts are
-       timed in no run.
+       has a combinational path from an input to an output. Only the glue
+       parts of the two block tops (``tcn_hdr_top_glue`` and
+       ``tcn_ltm_top_glue``) have been laid out to the end on the RTL of
+       this release, and both meet setup and hold at both corners (see the
+       layout results in the implementation document). Six parts of the
+       merge engine were stopped in detailed routing when the build machine
+       ran out of memory or disk. The other parts of the merge engine and
+       the other 15 parts of the tone-mapping engine have not been laid out
+       since the RTL changes that removed the paths across parts, so
+       ``make pnr`` is not shown to pass. No layout of either block as one
+       exists, and the wires between parts are timed in no run.
 
 Targets missed or not measured
 ------------------------------

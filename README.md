@@ -80,9 +80,14 @@ issues:
 - Layout and timing after routing: the merge engine is laid out in 28
   parts and the tone-mapping engine in 16, and 384 MHz after routing is
   not shown for either. No part has a path from an input to an output,
-  which the port budgets give no time. Laid out to the end on the RTL of this release, the glue parts of the two block tops (`tcn_hdr_top_glue` and `tcn_ltm_top_glue`) meet setup and hold at both corners with no DRC violation. Six more parts (`tcn_out_write_glue`, `tcn_merge_drain`, `tcn_me_search`, `tcn_dn_window`, `tcn_ingress_defect` and `tcn_job_ctrl_glue`) had positive setup slack after the clock tree step but were stopped in detailed routing when the build machine ran out of memory or disk, so they have no result. The other parts
-  have not been laid out since that change, and `make pnr` has not been
-  run in full.
+  which the port budgets give no time. Only the glue parts of the two
+  block tops (`tcn_hdr_top_glue` and `tcn_ltm_top_glue`) have been laid
+  out to the end on the RTL of this release, and both meet setup and hold
+  at both corners with no DRC violation. Six parts of the merge engine
+  were stopped in detailed routing when the build machine ran out of
+  memory or disk. The other parts have not been laid out since the changes
+  that removed the paths across parts, and `make pnr` has not been run in
+  full.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.142 of the ideal bytes against at
   most 1.12.
@@ -303,8 +308,9 @@ mid-pass run bit-exact in their cases (see the test plan).
 
 The tone-mapping engine's write master and the order of its plane and output
 rows have no SymbiYosys proof yet. The engine has no coverage figure, and it
-has not been measured for power, laid out or simulated at gate level:
-`make coverage`, `make power` and `make gls` cover the merge engine only, and
-no part of it has been laid out. The known issues list these and the engine's
-weaknesses.
+has not been measured for power or simulated at gate level, because
+`make coverage`, `make power` and `make gls` cover the merge engine only. Of
+its 16 layout parts only `tcn_ltm_top_glue` has been laid out since the
+changes that removed the paths across parts, and it meets setup and hold at
+both corners. The known issues list these and the engine's weaknesses.
 
