@@ -173,8 +173,8 @@ The block holds ``s_axis_tready_o`` high except in these cases:
   takes at most the time of two of its lines at two pixels per cycle.
 
 Jobs of equal width, as in a video stream, therefore never see the last
-case. With no job, or in a halt from the cycle after ``STATUS.HALTED`` is
-set, ready stays high and the data is discarded.
+case. With no job, or while halted, ready stays high and the data is
+discarded.
 
 APB
 ~~~

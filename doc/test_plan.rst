@@ -426,6 +426,18 @@ every byte written with the model's memory image.
        exactly one to ``FRAMES_DROPPED`` and raise ``FRAME_DROPPED`` and
        ``irq_o``. One taken in the access cycle between frames begins the
        job's next frame, which the halt discards without a count or a cause.
+   * - ``halt_stream_ready``
+     - Six aborts of two-frame jobs without alignment (128 x 64, 256 x 64,
+       64 x 128, 192 x 96 and 384 x 64), each while the frames stream with
+       ``tvalid`` high and AW and W ready are held low, so that the full
+       write buffer holds off a beat: three in the first frame and three in
+       the second, at different beats. ``s_axis_tready_o`` must be high in
+       every cycle from the cycle after the ``CTRL`` write's access cycle
+       until the write that clears ``ABORTED``, through 300 cycles with the
+       writes still held and ``STATUS`` showing ``HALTED`` and
+       ``DRAINING``, the drain after their release and the rest of the
+       stream, whose starts of frame are dropped. A clean job follows each
+       abort.
    * - ``reset_mid_traffic``
      - Reset with sixteen reads outstanding, with every port used in the
        first cycle after it, and again with W beats owed, followed by

@@ -103,6 +103,10 @@ module tcn_tb_axi_memory
   // cycle the stray is taken
   bit strays_on_time;
 
+  // set by a testbench command: awready and wready stay low in every cycle while it is set,
+  // whatever the ready percentages draw
+  bit hold_writes;
+
   // storage
   logic [AXI_DATA_W-1:0] line_data[line_t];
   logic [AXI_STRB_W-1:0] line_written[line_t];
@@ -754,8 +758,8 @@ module tcn_tb_axi_memory
       // write data is accepted ahead of its address on purpose, so that a W beat sent before its
       // AW reaches the checker instead of being held off by the memory.
       m_axi_arready_o <= chance(ar_ready_pct) && !(strays_on_time && stray_on_r);
-      m_axi_awready_o <= chance(aw_ready_pct) && !(strays_on_time && stray_on_b);
-      m_axi_wready_o  <= chance(w_ready_pct);
+      m_axi_awready_o <= chance(aw_ready_pct) && !(strays_on_time && stray_on_b) && !hold_writes;
+      m_axi_wready_o  <= chance(w_ready_pct) && !hold_writes;
     end
   end
   // verilator lint_on BLKSEQ

@@ -28,6 +28,8 @@ JOB_SPACING = 0x0400_0000
 HALT_SETTLE = 100
 SWEEP_RESET = 8
 SWEEP_TIMEOUT = 5000
+READY_HOLD = 300
+READY_MIN_HELD = 250
 IRQ_CAUSES = ("JOB_DONE", "INGEST_DONE", "FRAME_ERROR", "SEQUENCE_ERROR", "AXI_ERROR", "ABORTED",
               "PUSH_REFUSED", "PROTOCOL_ERROR", "FRAME_DROPPED")
 RESET_PROBE_BEAT = 0x0ABC_0123
@@ -594,6 +596,60 @@ class CaseBuilder:
         if word < model.CURVE_WORDS:
             self.read(self.regs.CURVE_WORD(bank, word), self.model.curve_read(bank, word))
 
+    # A job's frames streamed with tvalid high throughout while AW and W are held low, so that
+    # the ingress write buffer fills and holds off a beat of the named frame. The abort then
+    # lands on that held beat, and s_axis_tready_o is watched from the cycle after its access
+    # cycle until ABORTED is cleared. The writes stay held for part of the halt, so its drain
+    # goes on, and the rest of the stream is played before the cause is cleared, so every start
+    # of frame after the abort comes while halted and is dropped with no job to take it.
+    def ready_halt(self, step):
+        r = self.regs
+        job = self.jobs[step["ready_halt"]]
+        frame = step.get("frame", 0)
+        hold = step.get("hold", READY_HOLD)
+        if not 0 <= frame < len(job.captures):
+            raise ValueError(f"ready_halt frame {frame} is not streamed")
+        self.push({"push": job.index, "code": model.PUSH_OK})
+
+        writer = StreamWriter(self.rng, self.case.get("junk_bits", False))
+        cut = None
+        for capture in range(len(job.captures)):
+            if capture == frame + 1:
+                cut = len(writer.items)
+            writer.frame(job.raw[capture], job.captures[capture].exp_index, [], 0)
+        before = writer.items if cut is None else writer.items[:cut]
+        after = [] if cut is None else writer.items[cut:]
+        index = len(self.streams)
+        self.streams.append(writer)
+
+        self.apb.append(f"# ready through the abort of job {job.index} in frame {frame}")
+        if not step.get("hold_after"):
+            self.apb.append("HOLD_WRITES 1")
+        self.apb.append(f"STREAM {index}")
+        if step.get("hold_after"):
+            self.apb.append(f"DELAY {step['hold_after']}")
+            self.apb.append("HOLD_WRITES 1")
+        beats = sum(len(item.tdata) for item in writer.items if isinstance(item, model.Beats))
+        timeout = step.get("hold_after", 0) + beats + SWEEP_TIMEOUT
+        self.apb.append(f"WAIT_STREAM_HELD {self.starts_streamed + frame + 1} {timeout}")
+        self.starts_streamed += start_beats(writer.items)
+        self.apb.append(f"READY_WATCH {step.get('min_held', READY_MIN_HELD)}")
+
+        self.model.stream(before)
+        self.model.abort()
+        self.model.stream(after)
+        self.write(r.CTRL, r.CTRL_ABORT)
+        self.read(r.STATUS, r.STATUS_HALTED | r.STATUS_DRAINING,
+                  r.STATUS_HALTED | r.STATUS_DRAINING | r.STATUS_QUEUE_COUNT_MASK)
+        self.apb.append(f"DELAY {hold}")
+        self.read(r.STATUS, r.STATUS_HALTED | r.STATUS_DRAINING,
+                  r.STATUS_HALTED | r.STATUS_DRAINING | r.STATUS_QUEUE_COUNT_MASK)
+        self.apb.append("HOLD_WRITES 0")
+        self.halt_finished(r.IRQ_ABORTED)
+        self.apb.append("STREAM_WAIT")
+        self.read(r.STATUS, r.STATUS_HALTED, r.STATUS_HALTED | r.STATUS_DRAINING)
+        self.clear_abort()
+
     def clear_abort(self):
         r = self.regs
         self.model.clear_halt()
@@ -767,6 +823,8 @@ class CaseBuilder:
                 self.stray_sweep(step)
             elif "frame_sweep" in step:
                 self.frame_sweep(step)
+            elif "ready_halt" in step:
+                self.ready_halt(step)
             elif "push" in step:
                 self.push(step)
             elif "stream" in step:

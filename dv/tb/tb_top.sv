@@ -198,6 +198,36 @@ module tb_top;
     string name;
   } halt_probe_t;
 
+  // s_axis_tready_o watched through one halt. READY_WATCH arms it, the access cycle of the next
+  // CTRL write with ABORT starts it, and the access cycle of a write of IRQ_STATUS.ABORTED once
+  // the halt's cause has been raised ends it, that cycle included. Cycles are named as in the
+  // probe monitor.
+  typedef enum bit [1:0] {
+    WatchOff,
+    WatchArmed,
+    WatchOn
+  } watch_state_t;
+
+  typedef struct {
+    longint unsigned abort;
+    longint unsigned finish;
+    longint unsigned beats;
+    bit stalled;
+    int unsigned min_held;
+    int unsigned cycles;
+    int unsigned held;
+    int unsigned offered;
+    int unsigned low;
+    longint unsigned first_low;
+  } ready_watch_t;
+
+  // low cycles reported one by one before the rest are only counted
+  localparam int unsigned WatchReported = 8;
+
+  watch_state_t watch_state;
+  ready_watch_t watch_now;
+  ready_watch_t ready_watches[$];
+
   halt_probe_t probe_now;
   halt_probe_t stray_halts[$];
   halt_probe_t frame_halts[$];
@@ -512,6 +542,74 @@ module tb_top;
       end
     end
   end
+
+  // STATUS.HALTED reads 1 from the cycle after the ABORT's access cycle until the write that
+  // clears the raised cause, and the specification holds s_axis_tready_o high while halted.
+  // Sampled at the falling edge, so the port shows the cycle's settled value.
+  always @(negedge clk) begin
+    bit abort_access;
+    bit clear_access;
+    string writes;
+    if (rst_n && watch_state != WatchOff) begin
+      abort_access = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+          s_apb_paddr == APB_ADDR_W'(tcn_reg_const("CTRL")) &&
+          (s_apb_pwdata & tcn_reg_const("CTRL_ABORT")) != 0;
+      clear_access = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+          s_apb_paddr == APB_ADDR_W'(tcn_reg_const("IRQ_STATUS")) &&
+          (s_apb_pwdata & tcn_reg_const("IRQ_ABORTED")) != 0;
+      if (watch_state == WatchArmed) begin
+        if (abort_access) begin
+          watch_now.abort = cycle;
+          watch_now.stalled = s_axis_tvalid && !s_axis_tready;
+          watch_now.beats = u_source.beats_sent;
+          watch_state = WatchOn;
+        end
+      end else begin
+        watch_now.cycles++;
+        if (u_memory.hold_writes && halt_pending) watch_now.held++;
+        if (s_axis_tvalid) watch_now.offered++;
+        if (!s_axis_tready) begin
+          watch_now.low++;
+          if (watch_now.first_low == 0) watch_now.first_low = cycle;
+          if (watch_now.low <= WatchReported) begin
+            writes = u_memory.hold_writes ? "held" : "released";
+            fail($sformatf(
+                 "s_axis_tready_o low in cycle %0d, %0d cycles after the ABORT access cycle %0d, with STATUS.HALTED set (tvalid %0b, writes %s)",
+                 cycle,
+                 cycle - watch_now.abort,
+                 watch_now.abort,
+                 s_axis_tvalid,
+                 writes
+                 ));
+          end
+        end
+        if (clear_access && !halt_pending) begin
+          watch_now.finish = cycle;
+          finish_watch();
+        end
+      end
+    end
+  end
+
+  // the halt must have met a held beat and drained with the writes held for long enough
+  function automatic void finish_watch();
+    string where;
+    where = $sformatf("ready watch of the ABORT in cycle %0d", watch_now.abort);
+    if (!watch_now.stalled) begin
+      fail($sformatf("%s: no beat was held off with s_axis_tready_o low in the access cycle",
+                     where));
+    end
+    if (watch_now.held < watch_now.min_held) begin
+      fail($sformatf("%s: %0d cycles of the halt with the writes held, wanted %0d", where,
+                     watch_now.held, watch_now.min_held));
+    end
+    if (watch_now.low > WatchReported) begin
+      fail($sformatf("%s: s_axis_tready_o low in %0d cycles in all, the first %0d", where,
+                     watch_now.low, watch_now.first_low));
+    end
+    ready_watches.push_back(watch_now);
+    watch_state = WatchOff;
+  endfunction
 
   // the first beat goes out at the edge that ends the cycle of the named start
   always_comb begin
@@ -1070,6 +1168,28 @@ module tb_top;
                      64'(fifth));
         end
 
+        "HOLD_WRITES": begin
+          if ($sscanf(line, "%s %d", command, first) != 2 || first > 1) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          u_memory.hold_writes = first[0];
+        end
+
+        "READY_WATCH": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          if (watch_state != WatchOff || halt_pending) begin
+            fail($sformatf(
+                 "apb.txt:%0d: a ready watch or a halt is already in progress", line_number));
+            continue;
+          end
+          watch_now = '{min_held: first, default: '0};
+          watch_state = WatchArmed;
+        end
+
         "MARK": begin
           if ($sscanf(line, "%s %s", command, name) != 2) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
@@ -1416,6 +1536,18 @@ module tb_top;
       $fwrite(fd, "%s_name %s\n", prefix, frame_halts[i].name);
       write_probe(fd, prefix, frame_halts[i], "dropped", "frame_dropped");
     end
+    foreach (ready_watches[i]) begin
+      prefix = $sformatf("ready_watch_%0d", i);
+      $fwrite(fd, "%s_abort %0d\n", prefix, ready_watches[i].abort);
+      $fwrite(fd, "%s_end %0d\n", prefix, ready_watches[i].finish);
+      $fwrite(fd, "%s_beats %0d\n", prefix, ready_watches[i].beats);
+      $fwrite(fd, "%s_stalled %0d\n", prefix, ready_watches[i].stalled);
+      $fwrite(fd, "%s_cycles %0d\n", prefix, ready_watches[i].cycles);
+      $fwrite(fd, "%s_held %0d\n", prefix, ready_watches[i].held);
+      $fwrite(fd, "%s_offered %0d\n", prefix, ready_watches[i].offered);
+      $fwrite(fd, "%s_low %0d\n", prefix, ready_watches[i].low);
+      $fwrite(fd, "%s_first_low %0d\n", prefix, ready_watches[i].first_low);
+    end
     foreach (resets[i]) begin
       $fwrite(fd, "reset_%0d_start %0d\n", i, resets[i].start);
       $fwrite(fd, "reset_%0d_reads %0d\n", i, resets[i].reads);
@@ -1461,6 +1593,12 @@ module tb_top;
     longint unsigned mismatches;
     int problems;
 
+    if (watch_state == WatchArmed) fail("READY_WATCH armed but no ABORT was written");
+    else if (watch_state == WatchOn) begin
+      fail($sformatf("the ready watch of the ABORT in cycle %0d never saw ABORTED cleared",
+                     watch_now.abort));
+    end
+    if (u_memory.hold_writes) fail("the writes are still held at the end");
     if (bus_usable) check_strays();
     if (bus_usable) check_units_idle();
 
