@@ -63,6 +63,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 CORE_UTILIZATION_tcn_job_queue       = 25
 CORE_UTILIZATION_tcn_merge_glue      = 4
 CORE_UTILIZATION_tcn_denoise_glue    = 11
+CORE_UTILIZATION_tcn_ingress_glue    = 12
 CORE_UTILIZATION_tcn_out_write_glue  = 40
 CORE_UTILIZATION_tcn_ingress_defect  = 30
 CORE_UTILIZATION_tcn_ingress_pyramid = 30
