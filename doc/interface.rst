@@ -1021,21 +1021,29 @@ level for the same frame. The first block of a row takes the vector of the
 first block of the row above, and the first block of the frame takes
 ``(0, 0)``.
 
-Hysteresis at G1
-~~~~~~~~~~~~~~~~
+Hysteresis at G2 and G1
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``Lv`` be the final G1 vector of the tile to the left for the same frame.
-The first tile of a row has none. When ``Lv`` exists, lies in the search
-window (each component within 2 of ``p`` and within +/-64) and is not
-rejected, the tile's vector is ``Lv`` unless the best candidate ``B``
-satisfies
+Let ``Lv`` be the final vector, at the same level and for the same frame, of
+the block to the left: G2 block ``(a, b - 1)`` at G2 and tile ``(k, j - 1)``
+at G1. The first block of a row has none. ``Lv`` is in the search window when
+each of its components lies within 2 of ``p``, for at least one of the
+block's seeds at G2, and also within +/-64 at G1. When ``Lv`` exists, is in
+the search window and is not rejected, the block's vector is ``Lv`` unless
+the best candidate ``B`` satisfies
 
 ``SAD_B * n_L + MARGIN * n_B * n_L < SAD_L * n_B``
 
-in which case it is ``B``. ``MARGIN`` is ``DESC_ALIGN.MARGIN``. Flat noisy
-tiles therefore share one vector, and the fetcher's reuse of window rows
-holds. Otherwise the tile's vector is ``B``, or the fallback above when no
-candidate was accepted.
+in which case it is ``B``. ``MARGIN`` is ``DESC_ALIGN.MARGIN``, and
+``SAD_L`` and ``n_L`` are the cost of ``Lv`` as a candidate of this block.
+Otherwise the block's vector is ``B``, or the fallback above when no
+candidate was accepted. G3 has no hysteresis, so its blocks stay independent
+seeds for the G2 search.
+
+On a flat noisy scene the G2 vector therefore changes along a row of blocks
+only where none of the block's seeds keeps ``Lv`` in the window, and the G1
+vector follows it, so the estimator and the fetcher reuse window rows at
+nearly every tile.
 
 Throughput
 ~~~~~~~~~~

@@ -72,12 +72,11 @@ Targets missed or not measured
    * - AXI bytes at most 1.12 of ideal
      - Missed by ``align_independent8``, eight frames of a 1024 x 512 scene
        whose 256 x 256 blocks each move on their own by up to 64 pixels, so
-       that every G2 block has three distinct seeds. It moves 1.142 of the
-       ideal bytes. Writes are at the ideal and the excess is in reads, 1.32
-       times the ideal reads. The estimator's reader keeps the last two
-       beats of every row of three G2 windows per frame, which brought the
-       four-frame case (``align_independent4``) from 1.127 to 1.108 and
-       the eight-frame case from 1.170 to 1.142. By a count of the reader's
+       that every G2 block has three distinct seeds. It moves 1.141 of the
+       ideal bytes. Writes are at the ideal and the excess is in reads. The
+       estimator's reader keeps the last two beats of every row of three G2
+       windows per frame, which brings the four-frame case
+       (``align_independent4``) to 1.107. By a count of the reader's
        traffic, the second and third G2 seeds still cost about 0.44 MB of
        the eight-frame job and the G1 windows about 2.6 MB, so removing
        every extra seed read would still leave this job above 1.12. Every
@@ -132,13 +131,13 @@ the excused figure.
        ``job0.wrong_vectors`` at 41.
    * - ``top/align_independent8``
      - The same kind of scene with eight frames and the reference in the
-       middle. The AXI bytes are 1.142 of the ideal, above 1.12 (see the
+       middle. The AXI bytes are 1.141 of the ideal, above 1.12 (see the
        target above), and 53 of 2,354
        compared tiles get a vector other than the scene's motion, 51 of them
        within one tile of an edge between blocks. The design matches the
        reference model bit for bit, and the merge rate (2.06 pixels per
        cycle) passes. The entries excuse ``job0.wrong_vectors`` at 53 and
-       ``axi_byte_ratio`` at 1.1422.
+       ``axi_byte_ratio`` at 1.1405.
    * - ``top/throughput``
      - One pixel of this four-frame 1024 x 768 job, at (886, 591), is 4.069
        LSB from the float model of the accuracy target, at a near tie of an
@@ -217,11 +216,14 @@ Weaknesses
        searches ``s2`` again when it repeats one earlier seed costs rate
        only (2.482 instead of 2.526 pixels per cycle in ``align_rate``).
    * - Flat tiles
-     - The left tile's vector is kept only while it lies in the window
-       around the new prediction, and the prediction changes every two
-       tiles, so noisy flat tiles share a vector only within a G2 block.
-       With ``MARGIN`` above a tile's texture contrast, one wrong vector can
-       carry along a row.
+     - G2 and G1 keep the left block's vector only while it lies in the
+       window of the new prediction. G3 keeps none, so a G2 block whose
+       seeds all moved away from its left neighbour's vector, which happens
+       mostly where the seeds change in the middle and at the edge of a G3
+       block, can change the vector of a flat noisy row. In
+       ``align_flat_noise4`` this leaves the bytes at 1.071 of the ideal.
+       With ``MARGIN`` above a block's texture contrast, one wrong vector can
+       carry along a row at G2 and at G1.
    * - Fetch row store size
      - The fetcher's row store is 2,304 words of 128 bits (295 kbit) of 1R1W
        RAM, about twice the planned size, in 36 register files of 128 x 64.

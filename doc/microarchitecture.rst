@@ -513,6 +513,9 @@ For each alternate a G2 block reads its three seeds in three cycles, drops a
 seed equal to an earlier one and runs one search segment per remaining seed.
 Every segment loads its own alternate window. The best candidate carries from
 one segment to the next, and the block's vector is stored after the last.
+The left block's G2 vector is the fallback read with the first seed. Each
+segment tests it against its own window, and its cost, once seen in any
+segment, is kept for the hysteresis compare after the last.
 
 The reader keeps the last two beats of every row of a G1 or G2 alternate
 window, so that a later window of the same frame that starts at the same level row and one or two
@@ -558,8 +561,8 @@ last two beats of each G1 window row are kept for the next tile's window.
 
 At G2 and G3 a candidate's cost leaves the SAD tree every four cycles. The
 candidate compare takes three (partial products, full products, comparison),
-so every candidate is compared with the best left by all earlier ones. The G1
-hysteresis compare first forms ``SAD_B + MARGIN * n_B`` in two cycles of its
+so every candidate is compared with the best left by all earlier ones. The
+hysteresis compare of G2 and G1 first forms ``SAD_B + MARGIN * n_B`` in two cycles of its
 own and then uses the same compare.
 
 Output curve

@@ -270,6 +270,12 @@ every byte written with the model's memory image.
        six hole tiles must get the motion of their region.
    * - ``align_flat_margin``
      - Noisy flat tiles with ``MARGIN`` set, and the AXI bytes.
+   * - ``align_flat_noise4``
+     - Four aligned 1024 x 768 frames of one level with independent
+       Gaussian noise of 8 DN and no motion, ``MARGIN`` 4, 80-cycle reads
+       and AW and W ready 70% of cycles. The G2 and G1 hysteresis must keep
+       the row reuse, so the AXI bytes stay at most 1.12 of the ideal (the
+       design without G2 hysteresis moved 1.130).
    * - ``align_burst8``
      - An eight-frame aligned burst with the reference in the middle, and the
        AXI bytes.
@@ -875,7 +881,8 @@ check it. "Bit-exact" means the memory image is compared with the model's.
      - ``throughput``, ``throughput_aligned``, ``throughput_denoise``,
        ``throughput_denoise_curve``, ``align_rate``, ``align_burst8``,
        ``align_video``, ``video_curve_bytes``, ``align_flat_margin``,
-       ``align_three_seeds`` and ``align_independent4``.
+       ``align_flat_noise4``, ``align_three_seeds`` and
+       ``align_independent4``.
        ``align_independent8`` misses it.
    * - Idle gap at most 10% of active dynamic power by ``make power``
      - ``make power`` on ``power_video`` (see Power above).

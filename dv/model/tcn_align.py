@@ -20,7 +20,6 @@ def ring_order(radius):
 
 G3_OFFSETS = ring_order(G3_RADIUS)
 FINE_OFFSETS = ring_order(FINE_RADIUS)
-FINE_SLOT = {offset: n for n, offset in enumerate(FINE_OFFSETS)}
 
 
 def ceil_div(n, d):
@@ -97,15 +96,32 @@ def fallback(final, a, b):
     return np.zeros(2, dtype=np.int64)
 
 
-def resolve(costs, grid_rows, grid_cols):
+# The vector of the block to the left is kept unless the best candidate beats it by the
+# margin. It counts only where one of the block's searches visits it and does not reject it;
+# every visit of one vector has the same cost.
+def keeps_left(costs, n, best, left, margin):
+    visits = np.flatnonzero((costs.candidates[n] == left).all(axis=1) & costs.accepted[n])
+    if len(visits) == 0:
+        return False
+    slot = visits[0]
+    sad_b, count_b = costs.sad[n, best], costs.count[n, best]
+    sad_l, count_l = costs.sad[n, slot], costs.count[n, slot]
+    return not sad_b * count_l + margin * count_b * count_l < sad_l * count_b
+
+
+# final vectors in raster order; margin None leaves out the hysteresis (G3)
+def resolve(costs, grid_rows, grid_cols, margin=None):
     best = costs.best()
     final = np.zeros((grid_rows, grid_cols, 2), dtype=np.int64)
     for n in range(grid_rows * grid_cols):
         a, b = divmod(n, grid_cols)
-        if best[n] >= 0:
-            final[a, b] = costs.candidates[n, best[n]]
-        else:
+        if best[n] < 0:
             final[a, b] = fallback(final, a, b)
+        elif margin is not None and b > 0 and keeps_left(costs, n, best[n], final[a, b - 1],
+                                                         margin):
+            final[a, b] = final[a, b - 1]
+        else:
+            final[a, b] = costs.candidates[n, best[n]]
     return final
 
 
@@ -139,7 +155,7 @@ def g2_seeds(g3, a, b):
 
 # one alternate, coarse to fine
 
-def coarse_levels(ref_levels, alt_levels, ceiling):
+def coarse_levels(ref_levels, alt_levels, ceiling, margin):
     _, ref2, ref3 = ref_levels
     _, alt2, alt3 = alt_levels
 
@@ -153,7 +169,7 @@ def coarse_levels(ref_levels, alt_levels, ceiling):
     seeds = g2_seeds(g3, row0 // BLOCK, col0 // BLOCK)
     costs = Costs.joined([block_costs(ref2, alt2, row0, col0, BLOCK, 4 * seed, FINE_OFFSETS,
                                       ceiling) for seed in seeds])
-    g2 = resolve(costs, rows2, cols2)
+    g2 = resolve(costs, rows2, cols2, margin)
     return g3, g2
 
 
@@ -163,26 +179,7 @@ def fine_level(ref1, alt1, g2, tile_rows, tile_cols, ceiling, margin):
     prediction = 4 * g2[k >> 1, j >> 1]
     costs = block_costs(ref1, alt1, G1_BLOCK * k, G1_BLOCK * j, G1_BLOCK, prediction,
                         FINE_OFFSETS, ceiling, G1_LIMIT)
-    best = costs.best()
-
-    final = np.zeros((tile_rows, tile_cols, 2), dtype=np.int64)
-    for n in range(tile_rows * tile_cols):
-        row, col = divmod(n, tile_cols)
-        if best[n] < 0:
-            final[row, col] = fallback(final, row, col)
-            continue
-        chosen = costs.candidates[n, best[n]]
-        if col > 0:
-            left = final[row, col - 1]
-            offset = tuple(int(e) for e in left - prediction[n])
-            slot = FINE_SLOT.get(offset)
-            if slot is not None and costs.accepted[n, slot]:
-                sad_b, count_b = costs.sad[n, best[n]], costs.count[n, best[n]]
-                sad_l, count_l = costs.sad[n, slot], costs.count[n, slot]
-                if not sad_b * count_l + margin * count_b * count_l < sad_l * count_b:
-                    chosen = left
-        final[row, col] = chosen
-    return final
+    return resolve(costs, tile_rows, tile_cols, margin)
 
 
 # G1 vectors (dx, dy) per frame and tile, the reference left at zero
@@ -195,7 +192,7 @@ def estimate(desc, levels):
         if f == desc.ref_index:
             continue
         alt_levels = [np.asarray(level, dtype=np.int64) for level in levels[f]]
-        _, g2 = coarse_levels(ref_levels, alt_levels, desc.ceiling)
+        _, g2 = coarse_levels(ref_levels, alt_levels, desc.ceiling, desc.margin)
         vectors[f] = fine_level(ref_levels[0], alt_levels[0], g2, tile_rows, tile_cols,
                                 desc.ceiling, desc.margin)
     return vectors
@@ -338,17 +335,27 @@ def scalar_search(ref, alt, r0, c0, size, predictions, radius, ceiling, limit=No
     return best, {vector: (sad, count, ok) for vector, sad, count, ok in results}
 
 
-def scalar_grid(ref, alt, size, predict, radius, ceiling):
+# final vectors of a level's blocks in raster order, with the hysteresis against the block to
+# the left unless margin is None; kept counts the blocks that keep it against a better vector
+def scalar_grid(ref, alt, size, predict, radius, ceiling, margin=None, limit=None, kept=None):
     rows, cols = ceil_div(ref.shape[0], size), ceil_div(ref.shape[1], size)
     final = {}
     for a in range(rows):
         for b in range(cols):
-            best, _ = scalar_search(ref, alt, size * a, size * b, size, predict(a, b), radius,
-                                    ceiling)
-            if best is not None:
-                final[a, b] = best[0]
-            else:
+            best, table = scalar_search(ref, alt, size * a, size * b, size, predict(a, b),
+                                        radius, ceiling, limit)
+            if best is None:
                 final[a, b] = final[a, b - 1] if b else final[a - 1, 0] if a else (0, 0)
+                continue
+            vector = best[0]
+            left = final.get((a, b - 1))
+            if margin is not None and left is not None and left in table and table[left][2]:
+                sad_l, count_l, _ = table[left]
+                if not (best[1] * count_l + margin * best[2] * count_l < sad_l * best[2]):
+                    if kept is not None and left != vector:
+                        kept.append(size)
+                    vector = left
+            final[a, b] = vector
     return final
 
 
@@ -368,7 +375,7 @@ def scalar_seeds(g3, a, b, rows3, cols3):
     return [tuple(4 * e for e in vector) for vector in (g3[row3, col3], beside, across)]
 
 
-def scalar_estimate(desc, levels, distinct=None):
+def scalar_estimate(desc, levels, distinct=None, kept=None):
     tile_cols, tile_rows = ceil_div(desc.width, TILE), ceil_div(desc.height, TILE)
     out = np.zeros((desc.frames, tile_rows, tile_cols, 2), dtype=np.int64)
     ref1, ref2, ref3 = levels[desc.ref_index]
@@ -385,24 +392,11 @@ def scalar_estimate(desc, levels, distinct=None):
                 distinct.append(len(set(seeds)))
             return seeds
 
-        g2 = scalar_grid(ref2, alt2, BLOCK, predict, FINE_RADIUS, desc.ceiling)
-        final = {}
-        for k in range(tile_rows):
-            for j in range(tile_cols):
-                p = tuple(4 * e for e in g2[k >> 1, j >> 1])
-                best, table = scalar_search(ref1, alt1, 16 * k, 16 * j, 16, [p], FINE_RADIUS,
-                                            desc.ceiling, G1_LIMIT)
-                if best is None:
-                    final[k, j] = final[k, j - 1] if j else final[k - 1, 0] if k else (0, 0)
-                    continue
-                vector = best[0]
-                left = final.get((k, j - 1))
-                if left is not None and left in table and table[left][2]:
-                    sad_l, count_l, _ = table[left]
-                    if not (best[1] * count_l + desc.margin * best[2] * count_l
-                            < sad_l * best[2]):
-                        vector = left
-                final[k, j] = vector
+        g2 = scalar_grid(ref2, alt2, BLOCK, predict, FINE_RADIUS, desc.ceiling, desc.margin,
+                         kept=kept)
+        final = scalar_grid(ref1, alt1, G1_BLOCK,
+                            lambda k, j: [tuple(4 * e for e in g2[k >> 1, j >> 1])], FINE_RADIUS,
+                            desc.ceiling, desc.margin, G1_LIMIT, kept)
         for (k, j), vector in final.items():
             out[f, k, j] = vector
     return out
@@ -415,7 +409,7 @@ def self_test():
     rng = np.random.default_rng(21)
     trials = [(160, 96, 0, 0), (130, 98, 1, 40), (256, 192, 2, 0), (320, 256, 0, 300),
               (776, 520, 1, 20)]
-    distinct = []
+    distinct, kept = [], []
     for width, height, reference, margin in trials:
         desc = model.Descriptor(mode=model.MODE_BRACKET, frames=3, width=width, height=height)
         desc.ref_index = reference
@@ -439,12 +433,16 @@ def self_test():
             desc.frame[f].gain = 256
             levels.append(model.pyramid(desc, f, stored))
         fast = estimate(desc, levels)
-        slow = scalar_estimate(desc, levels, distinct)
+        slow = scalar_estimate(desc, levels, distinct, kept)
         assert (fast == slow).all(), f"{width}x{height}: vectorized and scalar search differ"
         print(f"ok   {width}x{height} ref {reference} margin {margin}")
     for seeds in (2, 3):
         assert distinct.count(seeds) > 0, f"no G2 block with {seeds} distinct seeds"
     print(f"ok   G2 blocks with 1 to 3 distinct seeds: {[distinct.count(n) for n in range(1, 4)]}")
+    for size, level in ((BLOCK, "G2"), (G1_BLOCK, "G1")):
+        assert kept.count(size) > 0, f"no {level} block keeps the left vector against a better one"
+    print(f"ok   G2 and G1 blocks keeping the left vector: {kept.count(BLOCK)}, "
+          f"{kept.count(G1_BLOCK)}")
 
     scaled = rng.integers(-500, 5000, (2, 70, 100))
     clipped = scaled > 4000

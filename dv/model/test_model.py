@@ -776,19 +776,19 @@ def test_large_job_speed():
 # estimator
 
 # runs the estimator with replace(slot, final, a, b) in place of the G2 fallback rule. The G2
-# call of resolve is told from the G3 one by its three seeds' candidates per block.
+# call of resolve is told from the G3 and G1 ones by its three seeds' candidates per block.
 def estimate_with_g2_fallback(desc, levels, replace):
     resolve, rule = tcn_align.resolve, tcn_align.fallback
     g2_candidates = 3 * len(tcn_align.FINE_OFFSETS)
     slots = iter(range(desc.frames))
 
-    def patched(costs, grid_rows, grid_cols):
+    def patched(costs, grid_rows, grid_cols, margin=None):
         if costs.sad.shape[1] != g2_candidates:
-            return resolve(costs, grid_rows, grid_cols)
+            return resolve(costs, grid_rows, grid_cols, margin)
         slot = next(slots)
         tcn_align.fallback = lambda final, a, b: replace(slot, final, a, b)
         try:
-            return resolve(costs, grid_rows, grid_cols)
+            return resolve(costs, grid_rows, grid_cols, margin)
         finally:
             tcn_align.fallback = rule
 
@@ -826,7 +826,7 @@ def test_g2_fallback_decides_case_vectors():
     grids = []
     for f in alternates:
         alt = [np.asarray(level, dtype=np.int64) for level in levels[f]]
-        grids.append(tcn_align.coarse_levels(ref, alt, desc.ceiling)[1])
+        grids.append(tcn_align.coarse_levels(ref, alt, desc.ceiling, desc.margin)[1])
     sources = set()
     for slot, k, j, expected in targets:
         f, a, b = alternates[slot], k >> 1, j >> 1

@@ -501,14 +501,18 @@ module tcn_me_sched
   end
 
   // searches
-  assign left = '{x: widen(left_q[alt].dx), y: widen(left_q[alt].dy)};
+  // the left block's vector, at G2 the fallback read from the block store
+  assign left = (level_q == LEVEL_G1) ? '{x: widen(left_q[alt].dx), y: widen(left_q[alt].dy)}
+                                      : '{x: widen(fallback.dx), y: widen(fallback.dy)};
   assign left_step = '{x: left.x - pred_q.x, y: left.y - pred_q.y};
-  assign left_exists = (level_q == LEVEL_G1) && (tile_col_q != '0);
+  assign left_exists = (level_q == LEVEL_G1) ? (tile_col_q != '0)
+                                             : (level_q == LEVEL_G2) && (block_b_q != '0);
   assign left_in_window = left_exists
                           && (left_step.x >= -2) && (left_step.x <= 2)
                           && (left_step.y >= -2) && (left_step.y <= 2)
-                          && (left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
-                          && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT);
+                          && ((level_q != LEVEL_G1)
+                              || ((left.x >= -G1_LIMIT) && (left.x <= G1_LIMIT)
+                                  && (left.y >= -G1_LIMIT) && (left.y <= G1_LIMIT)));
 
   // the next item's windows load while the last search of an item runs, but its vector reads
   // wait for a search of the same frame, which may store the vector they need. a G1 search also
@@ -586,8 +590,8 @@ module tcn_me_sched
   // final vector
   always_ff @(posedge clk_i) begin
     if (search_busy_q && result_valid_i && search_last_q) begin
-      if ((search_level_q == LEVEL_G1) && result_i.left_kept) begin
-        final_vec_q <= left_q[search_alt_q];
+      if (result_i.left_kept) begin
+        final_vec_q <= (search_level_q == LEVEL_G1) ? left_q[search_alt_q] : search_fallback_q;
       end else if (result_i.best_valid) begin
         final_vec_q.dx <= VEC_W'(result_i.best_x);
         final_vec_q.dy <= VEC_W'(result_i.best_y);

@@ -404,10 +404,11 @@ module tcn_me_search
       left_seen_q  <= 1'b0;
       left_kept_q  <= 1'b0;
     end else if (search_valid_i && search_ready_o) begin
+      // the left vector may lie in any seed's window of a G2 block
       if (search_i.first) begin
         best_valid_q <= 1'b0;
+        left_seen_q  <= 1'b0;
       end
-      left_seen_q <= 1'b0;
       left_kept_q <= 1'b0;
     end else begin
       if (accepted) begin

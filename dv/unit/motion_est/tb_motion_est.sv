@@ -22,6 +22,10 @@ module tb_motion_est;
     int right_shift_x[MAX_FRAMES];
     int lower_extra_y[MAX_FRAMES];
     bit all_seed_counts;
+    int flat_cols;
+    bit need_g2_kept;
+    bit need_g2_later;
+    bit need_g2_beaten;
     int saturate_frame;
     int vec_ready_pct;
     int req_ready_pct;
@@ -107,6 +111,12 @@ module tb_motion_est;
   int fallbacks;
   int kept;
   int moved;
+  int g2_held;
+  int g2_kept;
+  int g2_later;
+  int g2_beaten;
+  int g2_visible;
+  int g2_later_visible;
   int distinct[3];
   int window_rows;
   int window_errors;
@@ -173,6 +183,8 @@ module tb_motion_est;
     rr = r + sy;
     cc = c + sx;
     amplitude = (cfg.amplitude > 0) ? cfg.amplitude : 1;
+    // left of flat_cols (G1 columns, unshifted) the scene is flat: noise only
+    if (c * scale < cfg.flat_cols) amplitude = 1;
     value = 300 + hash(l, rr, cc, 1) % amplitude;
     if (cfg.noise > 0) begin
       value += hash(l, r, c, 100 + f) % cfg.noise;
@@ -213,15 +225,17 @@ module tb_motion_est;
   endfunction
 
   // reference model of one block search around one or more predictions, visited as one
-  // sequence in which a repeated prediction is left out
+  // sequence in which a repeated prediction is left out. With has_left (Lv exists and is in the
+  // window) left_ok tells that Lv was visited and not rejected, and keep_left that the hysteresis
+  // rule keeps Lv against the best candidate B.
   function automatic void search(input int f, input int l, input int r0, input int c0,
                                  input int size, input int px[3], input int py[3],
                                  input int predictions, input int radius, input bit limit,
                                  input bit has_left, input int lx, input int ly, output bit found,
-                                 output int bx, output int by, output bit keep_left);
+                                 output int bx, output int by, output bit left_ok,
+                                 output bit keep_left);
     int ref_frame, pixels, rows_in, cols_in;
     longint best_sad, best_n, left_sad, left_n;
-    bit left_ok;
     ref_frame = cfg.ref_index;
     rows_in = (level[l].height - r0 < size) ? level[l].height - r0 : size;
     cols_in = (level[l].width - c0 < size) ? level[l].width - c0 : size;
@@ -293,17 +307,31 @@ module tb_motion_est;
     return -1;
   endfunction
 
-  function automatic void model();
+  // G2 hysteresis of the model: the specified rule, or one of two wrong rules that only serve to
+  // show that a job's vectors depend on the specified one
+  typedef enum int {
+    G2_SPEC,     // Lv in the window of any seed (the specification)
+    G2_NONE,     // no hysteresis at G2
+    G2_S0_ONLY   // Lv in the window of s0 only
+  } g2_rule_e;
+
+  function automatic void model(g2_rule_e rule = G2_SPEC);
     int tile_cols, tile_rows, g3_cols, g3_rows, g2_cols, g2_rows;
     int g3x[int], g3y[int], g2x[int], g2y[int], g1x[int], g1y[int];
     int px[3], py[3];
     tcn_vec_t [MAX_FRAMES-1:0] set;
-    bit found, keep;
+    bit found, keep, left_ok;
     int bx, by;
+    bit shown;
     expected.delete();
     fallbacks = 0;
     kept = 0;
     moved = 0;
+    g2_held = 0;
+    g2_kept = 0;
+    g2_later = 0;
+    g2_beaten = 0;
+    shown = 0;
     distinct = '{0, 0, 0};
     tile_cols = (cfg.width + 31) / 32;
     tile_rows = (cfg.height + 31) / 32;
@@ -313,13 +341,14 @@ module tb_motion_est;
     g2_rows = (level[1].height + 7) / 8;
     for (int f = 0; f < cfg.frames; f++) begin
       if (f == cfg.ref_index) continue;
+      // G3: no hysteresis
       for (int a = 0; a < g3_rows; a++) begin
         for (int b = 0; b < g3_cols; b++) begin
           int key;
           key = f * 65536 + a * 256 + b;
           px  = '{0, 0, 0};
           py  = '{0, 0, 0};
-          search(f, 2, 8 * a, 8 * b, 8, px, py, 1, 4, 0, 0, 0, 0, found, bx, by, keep);
+          search(f, 2, 8 * a, 8 * b, 8, px, py, 1, 4, 0, 0, 0, 0, found, bx, by, left_ok, keep);
           if (!found) begin
             int from;
             from = (b > 0) ? key - 1 : (a > 0) ? key - 256 : -1;
@@ -330,10 +359,13 @@ module tb_motion_est;
           g3y[key] = by;
         end
       end
+      // G2: three seeds, hysteresis against G2 block (a, b - 1) when Lv lies within 2 of
+      // p = 4 x seed for at least one seed
       for (int a = 0; a < g2_rows; a++) begin
         for (int b = 0; b < g2_cols; b++) begin
-          int key, a3, b3, beside, above;
+          int key, a3, b3, beside, above, lx, ly;
           int unique_seeds;
+          bit in_window, in_s0;
           key = f * 65536 + a * 256 + b;
           a3 = a / 4;
           b3 = b / 4;
@@ -350,8 +382,43 @@ module tb_motion_est;
           if (((px[2] != px[0]) || (py[2] != py[0])) && ((px[2] != px[1]) || (py[2] != py[1])))
             unique_seeds++;
           distinct[unique_seeds-1]++;
-          search(f, 1, 8 * a, 8 * b, 8, px, py, 3, 2, 0, 0, 0, 0, found, bx, by, keep);
-          if (!found) begin
+          lx = (b > 0) ? g2x[key-1] : 0;
+          ly = (b > 0) ? g2y[key-1] : 0;
+          in_window = 0;
+          for (int q = 0; q < 3; q++) begin
+            if ((lx - px[q] <= 2) && (px[q] - lx <= 2) && (ly - py[q] <= 2) && (py[q] - ly <= 2))
+              in_window = 1;
+          end
+          in_s0 = (lx - px[0] <= 2) && (px[0] - lx <= 2) && (ly - py[0] <= 2) && (py[0] - ly <= 2);
+          in_window = (b > 0) && in_window;
+          in_s0 = (b > 0) && in_s0;
+          case (rule)
+            G2_NONE: in_window = 0;
+            G2_S0_ONLY: in_window = in_s0;
+            default: ;
+          endcase
+          search(f, 1, 8 * a, 8 * b, 8, px, py, 3, 2, 0, in_window, lx, ly, found, bx, by,
+                 left_ok, keep);
+          if (keep) begin
+            g2_held++;
+            if ((bx != lx) || (by != ly)) begin
+              g2_kept++;
+              if (!in_s0) begin
+                g2_later++;
+                if (!shown && (rule == G2_SPEC)) begin
+                  $display("  %s: G2 block (%0d, %0d) of frame %0d keeps Lv (%0d, %0d) only in the window of a later seed: p = (%0d, %0d) (%0d, %0d) (%0d, %0d), B (%0d, %0d)",
+                           cfg.name, a, b, f, lx, ly, px[0], py[0], px[1], py[1], px[2], py[2],
+                           bx, by);
+                  shown = 1;
+                end
+              end
+            end
+            bx = lx;
+            by = ly;
+          end else if (left_ok) begin
+            // B beats Lv by more than the margin
+            g2_beaten++;
+          end else if (!found) begin
             int from;
             from = (b > 0) ? key - 1 : (a > 0) ? key - 256 : -1;
             bx   = (from >= 0) ? g2x[from] : 0;
@@ -361,6 +428,7 @@ module tb_motion_est;
           g2y[key] = by;
         end
       end
+      // G1: one prediction, hysteresis against tile (k, j - 1) within 2 of p and +/-64
       for (int k = 0; k < tile_rows; k++) begin
         for (int j = 0; j < tile_cols; j++) begin
           int key, parent, lx, ly;
@@ -374,7 +442,8 @@ module tb_motion_est;
           in_window = (j > 0) && (lx - px[0] <= 2) && (px[0] - lx <= 2) && (ly - py[0] <= 2)
                       && (py[0] - ly <= 2) && (lx <= Limit) && (lx >= -Limit) && (ly <= Limit)
                       && (ly >= -Limit);
-          search(f, 0, 16 * k, 16 * j, 16, px, py, 1, 2, 1, in_window, lx, ly, found, bx, by, keep);
+          search(f, 0, 16 * k, 16 * j, 16, px, py, 1, 2, 1, in_window, lx, ly, found, bx, by,
+                 left_ok, keep);
           if (keep) begin
             kept += ((bx != lx) || (by != ly)) ? 1 : 0;
             bx = lx;
@@ -403,6 +472,17 @@ module tb_motion_est;
         expected.push_back(set);
       end
     end
+  endfunction
+
+  // tiles whose vector set differs between two models
+  function automatic int differing(ref tcn_vec_t [MAX_FRAMES-1:0] x[$],
+                                   ref tcn_vec_t [MAX_FRAMES-1:0] y[$]);
+    int count;
+    count = 0;
+    for (int i = 0; i < x.size(); i++) begin
+      if ((i >= y.size()) || (x[i] != y[i])) count++;
+    end
+    return count;
   endfunction
 
   // client port of the fetcher
@@ -514,8 +594,13 @@ module tb_motion_est;
         if (me_tf_vec !== expected[0]) begin
           $display("ERROR: %s tile %0d vectors", cfg.name, received);
           for (int f = 0; f < MAX_FRAMES; f++) begin
-            $display("  frame %0d got (%0d, %0d) expected (%0d, %0d)", f, me_tf_vec[f].dx,
-                     me_tf_vec[f].dy, expected[0][f].dx, expected[0][f].dy);
+            tcn_vec_t got, want;
+            got  = me_tf_vec[f];
+            want = expected[0][f];
+            if (got != want) begin
+              $display("  frame %0d got (%0d, %0d) expected (%0d, %0d)", f, got.dx, got.dy,
+                       want.dx, want.dy);
+            end
           end
           errors++;
         end
@@ -546,6 +631,10 @@ module tb_motion_est;
       c.lower_extra_y[f] = 0;
     end
     c.all_seed_counts = 0;
+    c.flat_cols = 0;
+    c.need_g2_kept = 0;
+    c.need_g2_later = 0;
+    c.need_g2_beaten = 0;
     c.saturate_frame = -1;
     c.vec_ready_pct = 30;
     c.req_ready_pct = 70;
@@ -558,7 +647,21 @@ module tb_motion_est;
     tcn_job_t job;
     derive_layout();
     fill_memory();
-    model();
+    g2_visible = 0;
+    g2_later_visible = 0;
+    if (cfg.need_g2_kept || cfg.need_g2_later) begin
+      // the same job under the wrong G2 rules, to count the tiles whose vectors the rule decides
+      tcn_vec_t [MAX_FRAMES-1:0] without[$], s0_only[$];
+      model(G2_NONE);
+      without = expected;
+      model(G2_S0_ONLY);
+      s0_only = expected;
+      model(G2_SPEC);
+      g2_visible = differing(expected, without);
+      g2_later_visible = differing(expected, s0_only);
+    end else begin
+      model(G2_SPEC);
+    end
     job = '0;
     job.desc.frames = COUNT_W'(cfg.frames);
     job.desc.ref_index = FRAME_W'(cfg.ref_index);
@@ -635,6 +738,12 @@ module tb_motion_est;
              kept, fallbacks);
     $display("  G2 blocks with one, two and three distinct seeds: %0d %0d %0d", distinct[0],
              distinct[1], distinct[2]);
+    $display("  G2 hysteresis: %0d kept Lv, %0d of them against a different B (%0d with Lv only in a later seed's window), %0d beaten by more than the margin",
+             g2_held, g2_kept, g2_later, g2_beaten);
+    if (cfg.need_g2_kept || cfg.need_g2_later) begin
+      $display("  tiles whose vectors change without G2 hysteresis: %0d, with Lv in the window of s0 only: %0d",
+               g2_visible, g2_later_visible);
+    end
     $display("  window rows checked: %0d, G2 rows with kept beats: %0d", window_rows, shared_rows);
     if (window_rows == 0) begin
       $display("ERROR: %s no window row was checked", cfg.name);
@@ -646,6 +755,20 @@ module tb_motion_est;
     end
     if (cfg.all_seed_counts && (shared_rows == 0)) begin
       $display("ERROR: %s no G2 window takes kept beats", cfg.name);
+      errors++;
+    end
+    if (cfg.need_g2_kept && ((g2_kept == 0) || (g2_visible == 0))) begin
+      $display("ERROR: %s no G2 block keeps Lv against a different best candidate where the tile vectors show it",
+               cfg.name);
+      errors++;
+    end
+    if (cfg.need_g2_later && ((g2_later == 0) || (g2_later_visible == 0))) begin
+      $display("ERROR: %s no G2 block keeps an Lv that lies only in a later seed's window where the tile vectors show it",
+               cfg.name);
+      errors++;
+    end
+    if (cfg.need_g2_beaten && (g2_beaten == 0)) begin
+      $display("ERROR: %s no G2 block's best candidate beats Lv by more than the margin", cfg.name);
       errors++;
     end
   endtask
@@ -713,6 +836,32 @@ module tb_motion_est;
     c.shift_y[2] = -10;
     c.lower_extra_y[2] = -24;
     c.all_seed_counts = 1;
+    run_job(c);
+
+    // flat noisy scene with MARGIN: the G2 vector holds along each row of blocks, also across
+    // G3 block boundaries where Lv lies only in the window of s1 (the G3 block to the left)
+    c = base_cfg("g2_flat_noise", 640, 256, 2, 0);
+    c.amplitude = 1;
+    c.noise = 8;
+    c.margin = 2;
+    c.need_g2_kept = 1;
+    c.need_g2_later = 1;
+    run_job(c);
+
+    // flat noisy left part, textured and shifted right part: at the step the textured block's best
+    // candidate beats the flat block's Lv by far more than the margin
+    c = base_cfg("g2_flat_then_texture", 768, 320, 3, 1);
+    c.flat_cols = 160;
+    c.noise = 8;
+    c.margin = 6;
+    c.shift_x[0] = 28;
+    c.right_shift_x[0] = 28;
+    c.shift_y[0] = -12;
+    c.shift_x[2] = -20;
+    c.right_shift_x[2] = 44;
+    c.shift_y[2] = 8;
+    c.need_g2_kept = 1;
+    c.need_g2_beaten = 1;
     run_job(c);
 
     c = base_cfg("flushed", 320, 200, 3, 1);

@@ -37,8 +37,10 @@ tone-mapping engine, which is described in [its own section](#tacna-ltm-tone-map
 - Coarse-to-fine motion estimation on the pyramid with a 16-lane SAD array.
   Each G2 block is searched around its own G3 vector and those of the two
   nearest G3 blocks, so a periodic texture cannot lock the search on an
-  alias. Candidates are compared by mean difference without clipped pixels,
-  and a noise margin keeps flat tiles on one vector.
+  alias. Candidates are compared by mean difference without clipped pixels.
+  At G2 and G1 a block keeps its left neighbour's vector unless another
+  candidate is better by a noise margin, so the vectors of a flat noisy
+  scene seldom change along a row.
 - Tile fetch with sixteen outstanding read IDs, a reorder buffer,
   same-color edge replication and beat-granular row reuse.
 - The merge with exposure scaling, the 3x3 same-color difference, the
@@ -89,7 +91,7 @@ issues:
   that removed the paths across parts, and `make pnr` has not been run in
   full.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
-  blocks each move on their own, moves 1.142 of the ideal bytes against at
+  blocks each move on their own, moves 1.141 of the ideal bytes against at
   most 1.12.
 - Alignment: four cases get vectors other than the scene's motion in a
   few tiles, bit-exact with the model. In `align_three_seeds`,
@@ -187,9 +189,10 @@ bytes per pixel, and the output and statistics written once.
 | AXI bytes over ideal, aligned eight-frame burst | <= 1.12 | 1.067 | `align_burst8` |
 | AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.046 | `align_video` |
 | AXI bytes over ideal, aligned 2- and 3-frame video with the curve | <= 1.12 | 1.056 | `video_curve_bytes` |
+| AXI bytes over ideal, four aligned 1024x768 frames of one level with noise of 8 DN | <= 1.12 | 1.071 | `align_flat_noise4` |
 | AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.092 | `align_three_seeds` |
 | AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.108 | `align_independent4` |
-| AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.142 (missed, see known issues) | `align_independent8` |
+| AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.141 (missed, see known issues) | `align_independent8` |
 | Pixels within 1 LSB of the float model | >= 99.9% | 99.975% to 100%, and 99.9226% in `accuracy_bracket16` | `accuracy_static8`, `accuracy_poisson8`, `float_bound`, `psnr`, `throughput`, `throughput_aligned`, `video_pair`, `accuracy_bracket16` |
 | Largest error against the float model | <= 4 LSB | 0.50 to 3.73 LSB, 4.069 LSB in `throughput` and 36.224 LSB in `accuracy_bracket16` (missed, see known issues) | same |
 | PSNR gain of a static eight-frame burst | >= 8.5 dB | 8.82 dB | `psnr` |
