@@ -1034,8 +1034,10 @@ the best candidate ``B`` satisfies
 
 ``SAD_B * n_L + MARGIN * n_B * n_L < SAD_L * n_B``
 
-in which case it is ``B``. ``MARGIN`` is ``DESC_ALIGN.MARGIN``, and
-``SAD_L`` and ``n_L`` are the cost of ``Lv`` as a candidate of this block.
+in which case it is ``B``. ``MARGIN`` is ``DESC_ALIGN.MARGIN`` at G1 and
+``DESC_ALIGN.MARGIN >> 2`` at G2, whose pixels average more of the frame and
+so carry less noise. ``SAD_L`` and ``n_L`` are the cost of ``Lv`` as a
+candidate of this block.
 Otherwise the block's vector is ``B``, or the fallback above when no
 candidate was accepted. G3 has no hysteresis, so its blocks stay independent
 seeds for the G2 search.

@@ -122,13 +122,13 @@ the excused figure.
        at 18.
    * - ``top/align_independent4``
      - Four frames of a 1024 x 512 scene whose eight 256 x 256 blocks each
-       move on their own by up to 64 pixels. The AXI bytes (1.108 of the
-       ideal) pass. 41 of 1,073 compared
+       move on their own by up to 64 pixels. The AXI bytes (1.107 of the
+       ideal) pass. 43 of 1,073 compared
        tiles get a vector other than the scene's motion, all of them within
        one tile of an edge between blocks, as in ``align_three_seeds``. The
        design matches the reference model bit for bit, and the merge rate
        (2.35 pixels per cycle) passes. The entry excuses
-       ``job0.wrong_vectors`` at 41.
+       ``job0.wrong_vectors`` at 43.
    * - ``top/align_independent8``
      - The same kind of scene with eight frames and the reference in the
        middle. The AXI bytes are 1.141 of the ideal, above 1.12 (see the
@@ -137,7 +137,7 @@ the excused figure.
        within one tile of an edge between blocks. The design matches the
        reference model bit for bit, and the merge rate (2.06 pixels per
        cycle) passes. The entries excuse ``job0.wrong_vectors`` at 53 and
-       ``axi_byte_ratio`` at 1.1405.
+       ``axi_byte_ratio`` at 1.1406.
    * - ``top/throughput``
      - One pixel of this four-frame 1024 x 768 job, at (886, 591), is 4.069
        LSB from the float model of the accuracy target, at a near tie of an
@@ -222,8 +222,28 @@ Weaknesses
        mostly where the seeds change in the middle and at the edge of a G3
        block, can change the vector of a flat noisy row. In
        ``align_flat_noise4`` this leaves the bytes at 1.071 of the ideal.
-       With ``MARGIN`` above a block's texture contrast, one wrong vector can
-       carry along a row at G2 and at G1.
+   * - Hysteresis on weak moving texture
+     - With ``MARGIN`` large against a region's texture contrast, the left
+       block's wrong vector is kept at G2 and G1, and G1 cannot undo a G2
+       error of 8 raw pixels or more. In the reference model, a 10 DN
+       texture of 1.5-pixel grain moving 12 raw pixels into a static scene
+       loses every tile of the object at ``MARGIN`` 16 (240 of 904 tiles,
+       against 15 without G2 hysteresis) and 41 at ``MARGIN`` 8. Beside a
+       clipped highlight, 40 DN texture of 3-pixel grain at ``MARGIN`` 16
+       gets 78 wrong tiles of 854 against 62 without. A 40 DN texture keeps
+       its motion at every margin up to 16. The margin at G2 is a quarter
+       of ``MARGIN`` for this reason, so software should keep ``MARGIN``
+       near the expected noise of the gray levels. With the full margin at
+       G2, a 16-pixel periodic pattern carried its alias into a neighbouring
+       region of the same pattern with 10 DN texture at ``MARGIN`` 8, and
+       that scene has not been run again with the quarter margin. These
+       scenes are model runs, not cases of the suite.
+   * - One margin for brackets
+     - ``MARGIN`` is one value per job, while the gray levels of an
+       alternate are noisier by its gain. On a flat 1x, 4x and 16x bracket
+       at ``MARGIN`` 4, the 16x frame's vector still changes at 48% of the
+       tiles along a row (18% at ``MARGIN`` 16), in the reference model. No
+       case measures the AXI bytes of such a bracket.
    * - Fetch row store size
      - The fetcher's row store is 2,304 words of 128 bits (295 kbit) of 1R1W
        RAM, about twice the planned size, in 36 register files of 128 x 64.

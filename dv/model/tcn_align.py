@@ -169,7 +169,8 @@ def coarse_levels(ref_levels, alt_levels, ceiling, margin):
     seeds = g2_seeds(g3, row0 // BLOCK, col0 // BLOCK)
     costs = Costs.joined([block_costs(ref2, alt2, row0, col0, BLOCK, 4 * seed, FINE_OFFSETS,
                                       ceiling) for seed in seeds])
-    g2 = resolve(costs, rows2, cols2, margin)
+    # G2 pixels average more of the frame and carry less noise, so they take a quarter margin
+    g2 = resolve(costs, rows2, cols2, margin >> 2)
     return g3, g2
 
 
@@ -392,8 +393,8 @@ def scalar_estimate(desc, levels, distinct=None, kept=None):
                 distinct.append(len(set(seeds)))
             return seeds
 
-        g2 = scalar_grid(ref2, alt2, BLOCK, predict, FINE_RADIUS, desc.ceiling, desc.margin,
-                         kept=kept)
+        g2 = scalar_grid(ref2, alt2, BLOCK, predict, FINE_RADIUS, desc.ceiling,
+                         desc.margin >> 2, kept=kept)
         final = scalar_grid(ref1, alt1, G1_BLOCK,
                             lambda k, j: [tuple(4 * e for e in g2[k >> 1, j >> 1])], FINE_RADIUS,
                             desc.ceiling, desc.margin, G1_LIMIT, kept)

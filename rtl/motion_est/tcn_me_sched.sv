@@ -537,7 +537,7 @@ module tcn_me_sched
           left_in_window: left_in_window,
           left_dx: 4'(left_step.x),
           left_dy: 4'(left_step.y),
-          margin: job_q.margin,
+          margin: (level_q == LEVEL_G1) ? job_q.margin : job_q.margin >> 2,
           ceiling: job_q.ceiling
       };
 

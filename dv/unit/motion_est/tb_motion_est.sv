@@ -227,13 +227,13 @@ module tb_motion_est;
   // reference model of one block search around one or more predictions, visited as one
   // sequence in which a repeated prediction is left out. With has_left (Lv exists and is in the
   // window) left_ok tells that Lv was visited and not rejected, and keep_left that the hysteresis
-  // rule keeps Lv against the best candidate B.
+  // rule with the level's margin keeps Lv against the best candidate B.
   function automatic void search(input int f, input int l, input int r0, input int c0,
                                  input int size, input int px[3], input int py[3],
                                  input int predictions, input int radius, input bit limit,
-                                 input bit has_left, input int lx, input int ly, output bit found,
-                                 output int bx, output int by, output bit left_ok,
-                                 output bit keep_left);
+                                 input bit has_left, input int lx, input int ly, input int margin,
+                                 output bit found, output int bx, output int by,
+                                 output bit left_ok, output bit keep_left);
     int ref_frame, pixels, rows_in, cols_in;
     longint best_sad, best_n, left_sad, left_n;
     ref_frame = cfg.ref_index;
@@ -296,7 +296,7 @@ module tb_motion_est;
       end
     end
     if (left_ok) begin
-      keep_left = !(best_sad * left_n + longint'(cfg.margin) * best_n * left_n < left_sad * best_n);
+      keep_left = !(best_sad * left_n + longint'(margin) * best_n * left_n < left_sad * best_n);
     end
   endfunction
 
@@ -348,7 +348,8 @@ module tb_motion_est;
           key = f * 65536 + a * 256 + b;
           px  = '{0, 0, 0};
           py  = '{0, 0, 0};
-          search(f, 2, 8 * a, 8 * b, 8, px, py, 1, 4, 0, 0, 0, 0, found, bx, by, left_ok, keep);
+          search(f, 2, 8 * a, 8 * b, 8, px, py, 1, 4, 0, 0, 0, 0, 0, found, bx, by, left_ok,
+                 keep);
           if (!found) begin
             int from;
             from = (b > 0) ? key - 1 : (a > 0) ? key - 256 : -1;
@@ -359,8 +360,8 @@ module tb_motion_est;
           g3y[key] = by;
         end
       end
-      // G2: three seeds, hysteresis against G2 block (a, b - 1) when Lv lies within 2 of
-      // p = 4 x seed for at least one seed
+      // G2: three seeds, hysteresis against G2 block (a, b - 1) with a quarter of MARGIN when
+      // Lv lies within 2 of p = 4 x seed for at least one seed
       for (int a = 0; a < g2_rows; a++) begin
         for (int b = 0; b < g2_cols; b++) begin
           int key, a3, b3, beside, above, lx, ly;
@@ -397,8 +398,8 @@ module tb_motion_est;
             G2_S0_ONLY: in_window = in_s0;
             default: ;
           endcase
-          search(f, 1, 8 * a, 8 * b, 8, px, py, 3, 2, 0, in_window, lx, ly, found, bx, by,
-                 left_ok, keep);
+          search(f, 1, 8 * a, 8 * b, 8, px, py, 3, 2, 0, in_window, lx, ly, cfg.margin >> 2,
+                 found, bx, by, left_ok, keep);
           if (keep) begin
             g2_held++;
             if ((bx != lx) || (by != ly)) begin
@@ -442,8 +443,8 @@ module tb_motion_est;
           in_window = (j > 0) && (lx - px[0] <= 2) && (px[0] - lx <= 2) && (ly - py[0] <= 2)
                       && (py[0] - ly <= 2) && (lx <= Limit) && (lx >= -Limit) && (ly <= Limit)
                       && (ly >= -Limit);
-          search(f, 0, 16 * k, 16 * j, 16, px, py, 1, 2, 1, in_window, lx, ly, found, bx, by,
-                 left_ok, keep);
+          search(f, 0, 16 * k, 16 * j, 16, px, py, 1, 2, 1, in_window, lx, ly, cfg.margin, found,
+                 bx, by, left_ok, keep);
           if (keep) begin
             kept += ((bx != lx) || (by != ly)) ? 1 : 0;
             bx = lx;
@@ -839,11 +840,12 @@ module tb_motion_est;
     run_job(c);
 
     // flat noisy scene with MARGIN: the G2 vector holds along each row of blocks, also across
-    // G3 block boundaries where Lv lies only in the window of s1 (the G3 block to the left)
+    // G3 block boundaries where Lv lies only in the window of s1 (the G3 block to the left).
+    // MARGIN 6 is 1 at G2, where a rounded quarter would give 2 and other tile vectors.
     c = base_cfg("g2_flat_noise", 640, 256, 2, 0);
     c.amplitude = 1;
     c.noise = 8;
-    c.margin = 2;
+    c.margin = 6;
     c.need_g2_kept = 1;
     c.need_g2_later = 1;
     run_job(c);
