@@ -17,7 +17,10 @@ of the weight arithmetic that followed, and of port budgets that add up
 across parts, gave cases 34 to 40. Case 41 was found by ``exposure_halt``
 once the longer weight pipeline moved its abort against the output traffic.
 Cases 42 and 43 were found by the layout runs under port budgets that add
-up to one period. Each row gives the
+up to one period, case 44 by a check of every port sentence after case 42,
+and case 45 by the byte count of a flat noisy scene. The change for case 45
+was reviewed by a reviewer who had no part in it, with the reference model,
+which gave cases 46 and 47. Each row gives the
 failing case, its severity, the change made, and the test, proof or run that
 covers it. Where a row's test does not reach the whole case, the row says so.
 
@@ -154,7 +157,7 @@ covers it. Where a row's test does not reach the whole case, the row says so.
      - medium
      - The estimator keeps the left neighbour's vector unless another
        candidate is better by a noise margin.
-     - ``align_flat_margin``
+     - ``align_flat_margin``, ``align_flat_noise4`` (see case 45)
    * - 15
      - An interior pixel at (100, 100) is filtered from the taps at offsets
        -2, 0 and +2 only, 9 of the 25 of a 5x5 same-color filter, and the
@@ -492,8 +495,7 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        block top's own logic, laid out as ``tcn_hdr_top_glue`` with the
        block's port budget. Small submodules joined their unit's glue part,
        and the output writer is one part. The changed latencies are
-       internal, except that the stream ready rises one cycle later in a
-       halt, which the interface specification states.
+       internal (see case 44 for three that were not).
      - ``make pnr``, which times the ports of every part; the whole suite
        passes with the new latencies. Not every part has been laid out
        since the change (see the known issues).
@@ -508,6 +510,62 @@ covers it. Where a row's test does not reach the whole case, the row says so.
        45 ps) and insert up to the instance count. The setup pass runs
        without them.
      - ``make pnr``; ``tcn_out_write_glue`` meets hold at both corners
+   * - 44
+     - After case 42, three port values lagged their specification by a
+       cycle. In an abort while a beat is held off, ``s_axis_tready_o`` was
+       low in the first cycle of ``STATUS.HALTED``, because the ingress
+       loads its ready flop from the registered halt. ``JOB_DONE``,
+       ``JOBS_DONE`` and ``LAST_DONE`` changed a cycle after the queue had
+       freed the job's entry, so a ``STATUS`` read could show the job gone
+       with the old count, and ``irq_o`` rose a cycle late.
+       ``STATUS.INGEST_BUSY`` read 1 in the cycle after the last beat.
+     - medium
+     - The block top raises the stream ready with the halt, and the ingress
+       accepts and discards on the same condition. The registers form the
+       job completion from the writer's done and the queue's busy and
+       halted flops, in the queue's own cycle, and read the job's id and
+       error flags from the queue's entry flops. ``INGEST_BUSY`` is masked
+       by the ingress's last-beat flag.
+     - ``halt_stream_ready``, which fails without the fix in all six of its
+       aborts, and a stream checker assertion that holds the ready high
+       while ``HALTED`` is set; ``done_timing`` for the completion and
+       ``INGEST_BUSY`` cycles
+   * - 45
+     - Four aligned 1024 x 768 frames of one level with Gaussian noise of 8
+       DN and no motion moved up to 1.129 of the ideal AXI bytes. The G1
+       hysteresis keeps the left tile's vector only inside the window of
+       the tile's G2 prediction, G2 had none, so its vector changed at most
+       G2 block edges and the row reuse of the estimator and the fetcher
+       missed at every other tile.
+     - medium
+     - G2 keeps the left block's vector by the same margin rule when it lies
+       in the window of any of the block's seeds. G3 keeps none, so its
+       blocks stay independent seeds against periodic texture.
+     - ``align_flat_noise4`` (1.130 of ideal before the change, 1.071
+       after), ``unit/motion_est`` (G2 blocks kept through a later seed's
+       window and blocks whose best candidate beats the left by the margin)
+   * - 46
+     - With the full ``MARGIN`` at G2, a textured object moving 12 raw
+       pixels into a static scene kept the background's vector along the
+       row. At ``MARGIN`` 16 a 40 DN texture lost 240 of 904 tiles, and the
+       merge over it was worse than the reference alone. Beside a clipped
+       highlight the same carry reached the end of the row.
+     - high
+     - G2 uses a quarter of ``MARGIN``, because its pixels carry less noise.
+       The 40 DN object then keeps its motion at every margin up to 16, and
+       flat rows still keep one vector. Weaker texture at large margins is
+       still lost (see the known issues).
+     - ``unit/motion_est`` (the G2 margin rounded down to a quarter) and the
+       model runs in the known issues
+   * - 47
+     - In a 1x, 4x and 16x bracket of a flat scene, one ``MARGIN`` per job
+       cannot suit every alternate, because the gray levels of each carry
+       noise in proportion to its gain. At ``MARGIN`` 4 the 16x frame's
+       vector changes at about half the tiles of a row.
+     - medium
+     - None. A margin per frame would change the register map. The
+       weakness is listed in the known issues.
+     - None
 
 Tone-mapping engine
 -------------------

@@ -554,8 +554,11 @@ Merge
    The merge stage takes the oldest job once its ingest is complete and the
    previous job has completed. It loads the merge shadow registers, reads the
    frames back, and writes the merged frame and statistics. The job completes
-   when every one of those writes has its response. ``JOB_DONE`` is raised,
-   ``JOBS_DONE`` counts and ``LAST_DONE`` is updated.
+   when every one of those writes has its response, in the third cycle after
+   the cycle in which the last response is taken. In that cycle its entry is
+   freed, ``JOB_DONE`` is raised, ``JOBS_DONE`` counts and ``LAST_DONE`` is
+   updated, so a register read set up in a later cycle sees all of them
+   together, and ``irq_o`` rises two cycles later.
 
 Shadow registers change only when their stage starts a job. Ingest of one job
 runs while the previous job merges, so a video stream can keep delivering

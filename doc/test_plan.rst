@@ -211,6 +211,16 @@ every byte written with the model's memory image.
        empty block the first write can complete only two cycles after the
        ingest start. Every write is refused and the banks read back
        unchanged.
+   * - ``done_timing``
+     - Eight jobs, each alone in the block, under write latencies from 16
+       to 130 cycles. A ``STATUS`` read set up in the cycle after a job's
+       last beat must show ``INGEST_BUSY`` clear. Each job completes in the
+       third cycle after its last write response, and ``irq_o`` with only
+       ``JOB_DONE`` enabled must rise two cycles later. Back-to-back reads
+       from two and three cycles after that response must show
+       ``STATUS``, ``JOBS_DONE``, ``LAST_DONE`` and ``JOB_DONE`` change
+       together, with each register read just before and just after the
+       completion.
    * - ``curve_read_traffic``
      - Both banks read back word by word while two curve jobs stream
        through the curve, so that register reads take the RAM ports of

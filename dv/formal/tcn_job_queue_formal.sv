@@ -63,7 +63,6 @@ module tcn_job_queue_formal
   logic                                     merge_busy;
   logic                                     halted;
   logic                                     draining;
-  logic                                     job_done;
   logic     [   JOB_ID_W-1:0]               job_done_id;
   logic                                     job_done_frame_error;
   logic                                     job_done_sequence_error;
@@ -109,7 +108,6 @@ module tcn_job_queue_formal
       .merge_busy_o             (merge_busy),
       .halted_o                 (halted),
       .draining_o               (draining),
-      .job_done_o               (job_done),
       .job_done_id_o            (job_done_id),
       .job_done_frame_error_o   (job_done_frame_error),
       .job_done_sequence_error_o(job_done_sequence_error),
@@ -142,8 +140,6 @@ module tcn_job_queue_formal
   // reference queue
   logic                   halt_begin;
   logic                   push_accepted;
-  logic                   done_expected_q;
-  logic [   JOB_ID_W-1:0] done_id_expected_q;
   logic [            2:0] count_q;
   logic [      TAG_W-1:0] push_tag_q;
   logic [      TAG_W-1:0] ingest_tag_q;
@@ -229,17 +225,6 @@ module tcn_job_queue_formal
     end
   end
 
-  // completions are reported in the next cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_expected_q    <= 1'b0;
-      done_id_expected_q <= '0;
-    end else begin
-      done_expected_q    <= ow_jc_done_i;
-      done_id_expected_q <= jc_mg_job.desc.job_id;
-    end
-  end
-
   // environment
   logic halt_idle;
   logic halt_idle_q;
@@ -292,10 +277,9 @@ module tcn_job_queue_formal
         assert (count_q != 3'd0);
       end
 
-      // each completion is reported once, with the id of the job that merged
-      assert (job_done == done_expected_q);
-      if (job_done) begin
-        assert (job_done_id == done_id_expected_q);
+      // a completion finds its job merging, and the registers get that job's id
+      if (ow_jc_done_i) begin
+        assert (merge_busy && !halted && (job_done_id == jc_mg_job.desc.job_id));
       end
 
       // shadow sets move only with their start pulse
@@ -334,7 +318,7 @@ module tcn_job_queue_formal
     if (rst_ni) begin
       cover (queue_count == QueueFull);
       cover (jc_mg_start && jc_mg_job.tag == TAG_W'(1));
-      cover (job_done && jc_in_start);
+      cover (ow_jc_done_i && jc_in_start);
       cover (jc_all_flush && halt_error);
       cover (idle_cycles_q == 4'(AbortBound));
     end

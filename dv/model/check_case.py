@@ -18,6 +18,9 @@ DRAIN_BOUND = 65
 WITHIN_1_PERCENT = "99.9"
 MAX_ERROR_LSB = 4
 
+# a job completes in the third cycle after its last write response, and irq_o follows two later
+DONE_IRQ_AFTER = 5
+
 # prefix in results.txt, grouping field and miscount rule of the halts of STRAY_HALT and FRAME_HALT
 PROBE_CHECKS = {
     "stray_halts": ("stray_halt", "channel",
@@ -276,6 +279,30 @@ class Checker:
             self.report(f"stream{n}.on_start_wait", wait,
                         f"<= {spec['max_wait']}", wait <= spec["max_wait"])
 
+    def check_done_timing(self, spec):
+        watches = 0
+        while f"done_{watches}_irq_after" in self.results:
+            n = watches
+            after = self.results[f"done_{n}_irq_after"]
+            self.report(f"done{n}.irq_after", after, f"== {DONE_IRQ_AFTER}",
+                        after == DONE_IRQ_AFTER)
+            pinned = self.results.get(f"done_{n}_pinned_reads", 0)
+            self.report(f"done{n}.pinned_reads", pinned, "== 2", pinned == 2)
+            watches += 1
+        self.report("done.watches", watches, f">= {spec.get('watches', 1)}",
+                    watches >= spec.get("watches", 1))
+        kinds = {value for key, value in self.results.items()
+                 if key.startswith("done_") and key.endswith("_straddle") and value != "none"}
+        self.report("done.straddle", ",".join(sorted(kinds)) or "none", "one kind",
+                    len(kinds) <= 1)
+        reads = 0
+        while f"last_beat_{reads}_setup_after" in self.results:
+            setup = self.results[f"last_beat_{reads}_setup_after"]
+            self.report(f"last_beat{reads}.setup_after", setup, "== 1", setup == 1)
+            reads += 1
+        self.report("last_beat.reads", reads, f">= {spec.get('last_beat_reads', 0)}",
+                    reads >= spec.get("last_beat_reads", 0))
+
     def check_denoise(self, spec):
         for n in spec.get("jobs", [spec.get("job", 0)]):
             image, source = self.output(n)
@@ -352,6 +379,9 @@ class Checker:
             elif name == "on_start":
                 if not self.model_only:
                     self.check_on_start(spec)
+            elif name == "done_timing":
+                if not self.model_only:
+                    self.check_done_timing(spec)
             elif name in PROBE_CHECKS:
                 if not self.model_only:
                     self.check_probe_halts(name, spec)

@@ -33,6 +33,7 @@ READY_MIN_HELD = 250
 IRQ_CAUSES = ("JOB_DONE", "INGEST_DONE", "FRAME_ERROR", "SEQUENCE_ERROR", "AXI_ERROR", "ABORTED",
               "PUSH_REFUSED", "PROTOCOL_ERROR", "FRAME_DROPPED")
 RESET_PROBE_BEAT = 0x0ABC_0123
+LAST_BEAT_LEAD = 256
 
 # ERR_INFO client codes of each buffer, read and write; 7 where the buffer is never used that way
 CLIENT_NONE = 7
@@ -479,14 +480,67 @@ class CaseBuilder:
         if step.get("wait", True):
             self.apb.append("STREAM_WAIT")
 
+    def last_done(self, result):
+        r = self.regs
+        flags = (r.LAST_DONE_FRAME_ERROR if result.frame_error else 0) | \
+            (r.LAST_DONE_SEQUENCE_ERROR if result.sequence_error else 0)
+        return result.desc.job_id | flags
+
     def wait_done(self, count):
         r = self.regs
         self.model.wait_done(count)
-        result = self.model.results[-1]
-        flags = (r.LAST_DONE_FRAME_ERROR if result.frame_error else 0) | \
-            (r.LAST_DONE_SEQUENCE_ERROR if result.sequence_error else 0)
         self.poll(r.JOBS_DONE, 0xFFFFFFFF, count)
-        self.read(r.LAST_DONE, result.desc.job_id | flags, 0x3FFFF)
+        self.read(r.LAST_DONE, self.last_done(self.model.results[-1]), 0x3FFFF)
+
+    # STATUS while the frames of the only job in the block stream, and in the cycle after their
+    # last beat, when the ingest stage has let the job go and its merge cannot have started.
+    def last_beat_status(self):
+        r = self.regs
+        ingest = self.model.ingest
+        if self.model.queue_count() != 1 or len(ingest.done) != 1 or ingest.job is not None:
+            raise ValueError("last_beat_status needs one job in the block, with every frame in "
+                             "the stream just started")
+        beats = sum(len(item.tdata) for item in self.streams[-1].items
+                    if isinstance(item, model.Beats))
+        if beats < LAST_BEAT_LEAD:
+            raise ValueError(f"last_beat_status needs a stream of {LAST_BEAT_LEAD} beats or more")
+        mask = r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY | r.STATUS_MERGE_BUSY \
+            | r.STATUS_HALTED | r.STATUS_DRAINING
+        count = self.model.queue_count()
+        self.read(r.STATUS, count | r.STATUS_INGEST_BUSY, mask)
+        self.apb.append(f"READ_AFTER_LAST_BEAT {r.STATUS:03x} {count:08x} {mask:08x} "
+                        f"{self.max_cycles}")
+
+    # The completion of the only job in the block, with JOB_DONE enabled besides the halt causes,
+    # so that the next rise of irq_o is the completion. Every register of the completion is read
+    # around the job's last write response, and the named one twice.
+    def done_watch(self, step):
+        r = self.regs
+        if self.model.halted or self.model.queue_count() != 1 or len(self.model.ingest.done) != 1:
+            raise ValueError("done_watch needs one job in the block, with every frame streamed")
+        count = self.model.completed
+        previous = self.last_done(self.model.results[-1]) if count else 0
+        self.model.wait_done(count + 1)
+        done = self.last_done(self.model.results[-1])
+        busy = r.STATUS_QUEUE_COUNT_MASK | r.STATUS_INGEST_BUSY | r.STATUS_MERGE_BUSY \
+            | r.STATUS_HALTED | r.STATUS_DRAINING
+        causes = r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE
+
+        self.apb.append(f"# completion of job id {self.model.results[-1].desc.job_id:04x}")
+        self.read(r.IRQ_STATUS, 0, r.IRQ_JOB_DONE)
+        self.write(r.IRQ_ENABLE, r.IRQ_JOB_DONE | r.IRQ_AXI_ERROR | r.IRQ_ABORTED)
+        for address, mask, before, after in (
+                (r.STATUS, busy, 1 | r.STATUS_MERGE_BUSY, 0),
+                (r.JOBS_DONE, 0xFFFFFFFF, count, count + 1),
+                (r.LAST_DONE, 0x3FFFF, previous, done),
+                (r.IRQ_STATUS, r.IRQ_JOB_DONE, 0, r.IRQ_JOB_DONE)):
+            self.apb.append(f"DONE_READ {address:03x} {mask:08x} {before:08x} {after:08x}")
+        self.apb.append(f"DONE_WATCH {r[step['done_watch']]:03x} {step.get('offset', 1)} "
+                        f"{self.max_cycles}")
+        self.write(r.IRQ_STATUS, causes)
+        self.read(r.IRQ_STATUS, 0, causes)
+        self.enable_halt_irq()
+        self.done_cleared_at = self.model.completed
 
     # With check_done the completion causes are cleared just before the abort, so that a halted
     # job which raised either of them, or moved a completion register, is seen.
@@ -515,10 +569,7 @@ class CaseBuilder:
         self.read(r.IRQ_STATUS, 0, r.IRQ_JOB_DONE | r.IRQ_INGEST_DONE)
         self.read(r.JOBS_DONE, self.model.completed)
         if self.model.results:
-            result = self.model.results[-1]
-            flags = (r.LAST_DONE_FRAME_ERROR if result.frame_error else 0) | \
-                (r.LAST_DONE_SEQUENCE_ERROR if result.sequence_error else 0)
-            self.read(r.LAST_DONE, result.desc.job_id | flags, 0x3FFFF)
+            self.read(r.LAST_DONE, self.last_done(self.model.results[-1]), 0x3FFFF)
         self.read(r.LAST_INGESTED, self.model.ingest.last_ingested, 0xFFFF)
 
     def error_halt(self, step):
@@ -851,6 +902,12 @@ class CaseBuilder:
                 self.apb.append(f"DELAY {step['delay']}")
             elif "check_queue" in step:
                 self.read(r.STATUS, self.model.queue_count(), r.STATUS_QUEUE_COUNT_MASK)
+            elif "write_latency" in step:
+                self.apb.append(f"WRITE_LATENCY {step['write_latency']}")
+            elif "last_beat_status" in step:
+                self.last_beat_status()
+            elif "done_watch" in step:
+                self.done_watch(step)
             elif "mark" in step:
                 self.apb.append(f"MARK {step['mark']}")
             elif "curve" in step:

@@ -236,6 +236,66 @@ module tb_top;
   bit frame_held;
   longint unsigned frame_release;
 
+  // a job completes in the third cycle after its last write response. An ABORT whose access cycle
+  // is that cycle no longer drops the job, because whatever happens in the access cycle comes
+  // before the halt, and one a cycle earlier still does. A read whose access cycle is no later
+  // shows the registers before the completion, one whose setup cycle is later shows them after
+  // it, and irq_o rises two cycles after the completion.
+  localparam longint unsigned DoneCycle = 3;
+  localparam longint unsigned DoneIrqLag = 2;
+
+  typedef struct {
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] mask;
+    logic [APB_DATA_W-1:0] old_value;
+    logic [APB_DATA_W-1:0] new_value;
+  } done_register_t;
+
+  typedef struct {
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] data;
+    longint unsigned setup;
+    longint unsigned access;
+  } read_record_t;
+
+  // what a read whose setup cycle is the completion cycle showed
+  typedef enum bit [1:0] {
+    StraddleNone,
+    StraddleBefore,
+    StraddleAfter
+  } straddle_t;
+
+  // cycles are those of the falling edge inside the cycle named. The last response is the latest
+  // B handshake after which the memory model holds no write and no AW or W is offered.
+  typedef struct {
+    logic [APB_ADDR_W-1:0] pinned;
+    int unsigned offset;
+    longint unsigned request;
+    longint unsigned response;
+    longint unsigned any_response;
+    longint unsigned irq;
+    int unsigned checked;
+    int unsigned pinned_reads;
+    straddle_t straddle;
+  } done_watch_t;
+
+  done_register_t done_registers[$];
+  done_watch_t done_now;
+  done_watch_t done_watches[$];
+  read_record_t done_reads[$];
+  bit done_on;
+  straddle_t done_straddle;
+  string done_straddle_first;
+  longint unsigned apb_setup;
+
+  typedef struct {
+    longint unsigned beat;
+    longint unsigned setup;
+    logic [APB_DATA_W-1:0] data;
+  } last_beat_read_t;
+
+  last_beat_read_t last_beat_reads[$];
+
   always #(HalfPeriod) clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -610,6 +670,31 @@ module tb_top;
     ready_watches.push_back(watch_now);
     watch_state = WatchOff;
   endfunction
+
+  // the only write in the memory model answered, with no AW or W offered
+  function automatic bit last_write_response();
+    int unsigned left;
+    if (!(m_axi_bvalid && m_axi_bready && !axi_b_stray)) return 1'b0;
+    left = u_memory.writes.size() + u_memory.responses.size() + u_memory.beats.size();
+    return left == 1 && !m_axi_awvalid && !m_axi_wvalid;
+  endfunction
+
+  // reads, write traffic and irq_o during a completion watch
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (s_apb_psel && !s_apb_penable) apb_setup = cycle;
+      if (done_on) begin
+        if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite) begin
+          done_reads.push_back('{address: s_apb_paddr, data: s_apb_prdata, setup: apb_setup,
+                                 access: cycle});
+        end
+        if (m_axi_awvalid && m_axi_awready) done_now.request = cycle;
+        if (m_axi_bvalid && m_axi_bready && !axi_b_stray) done_now.any_response = cycle;
+        if (last_write_response()) done_now.response = cycle;
+        if (irq && done_now.irq == 0) done_now.irq = cycle;
+      end
+    end
+  end
 
   // the first beat goes out at the edge that ends the cycle of the named start
   always_comb begin
@@ -1190,6 +1275,39 @@ module tb_top;
           watch_state = WatchArmed;
         end
 
+        "WRITE_LATENCY": begin
+          if ($sscanf(line, "%s %d", command, first) != 2) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          u_memory.write_latency = first;
+        end
+
+        "DONE_READ": begin
+          if ($sscanf(line, "%s %h %h %h %h", command, first, second, third, fourth) != 5) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          done_registers.push_back('{address: APB_ADDR_W'(first), mask: second,
+                                     old_value: third & second, new_value: fourth & second});
+        end
+
+        "DONE_WATCH": begin
+          if ($sscanf(line, "%s %h %d %d", command, first, second, third) != 4) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          done_watch(APB_ADDR_W'(first), second, 64'(third));
+        end
+
+        "READ_AFTER_LAST_BEAT": begin
+          if ($sscanf(line, "%s %h %h %h %d", command, first, second, third, fourth) != 5) begin
+            fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
+            continue;
+          end
+          read_after_last_beat(APB_ADDR_W'(first), second, third, 64'(fourth));
+        end
+
         "MARK": begin
           if ($sscanf(line, "%s %s", command, name) != 2) begin
             fail($sformatf("apb.txt:%0d: bad command '%s'", line_number, line));
@@ -1451,6 +1569,205 @@ module tb_top;
     finish_probe(where, status);
   endtask
 
+  // reads of the DONE_READ registers, starting OFFSET cycles after every write response that
+  // leaves no write outstanding, until irq_o rises. The pinned register is read twice, so that its
+  // two reads can be placed on either side of the completion.
+  task automatic done_watch(logic [APB_ADDR_W-1:0] pinned, int unsigned offset,
+                            longint unsigned timeout);
+    logic [APB_ADDR_W-1:0] addresses[$];
+    logic [APB_DATA_W-1:0] data[$];
+    longint unsigned start;
+    bit known;
+    bit failed;
+
+    known = 1'b0;
+    foreach (done_registers[i]) if (done_registers[i].address == pinned) known = 1'b1;
+    if (!known || offset == 0) begin
+      fail($sformatf("done watch: %03h is no DONE_READ register or the offset is 0", pinned));
+      return;
+    end
+    if (irq) begin
+      fail("done watch: irq_o already high when armed");
+      return;
+    end
+    addresses.push_back(pinned);
+    addresses.push_back(pinned);
+    foreach (done_registers[i]) begin
+      if (done_registers[i].address != pinned) addresses.push_back(done_registers[i].address);
+    end
+
+    done_now = '{pinned: pinned, offset: offset, straddle: StraddleNone, default: '0};
+    done_reads.delete();
+    done_on = 1'b1;
+    start = cycle;
+    while (!irq && cycle - start < timeout) begin
+      @(negedge clk);
+      if (!irq && last_write_response()) begin
+        repeat (offset - 1) @(posedge clk);
+        u_host.read_sequence(addresses, ApbMaxWait, data, failed);
+        if (failed) fail("done watch: a register read failed or answered PSLVERR");
+      end
+    end
+    repeat (2) @(negedge clk);
+    done_on = 1'b0;
+    finish_done_watch(timeout);
+    done_registers.delete();
+  endtask
+
+  function automatic string straddle_name(straddle_t kind);
+    case (kind)
+      StraddleBefore: return "before";
+      StraddleAfter: return "after";
+      default: return "none";
+    endcase
+  endfunction
+
+  function automatic void finish_done_watch(longint unsigned timeout);
+    string where;
+    longint unsigned completion;
+    logic [APB_DATA_W-1:0] value;
+    straddle_t kind;
+    int found;
+
+    where = $sformatf("done watch %0d (pinned %03h at +%0d)", done_watches.size(), done_now.pinned,
+                      done_now.offset);
+    if (done_now.irq == 0 || done_now.response == 0) begin
+      fail($sformatf("%s: no completion within %0d cycles (last response %0d, irq_o %0d)", where,
+                     timeout, done_now.response, done_now.irq));
+      done_watches.push_back(done_now);
+      return;
+    end
+    completion = done_now.response + DoneCycle;
+    if (done_now.any_response != done_now.response) begin
+      fail($sformatf("%s: a write response in cycle %0d followed the last one in cycle %0d", where,
+                     done_now.any_response, done_now.response));
+    end
+    if (done_now.irq != completion + DoneIrqLag) begin
+      fail($sformatf(
+           "%s: irq_o rose in cycle %0d, %0d cycles after the last write response in cycle %0d, expected %0d",
+           where,
+           done_now.irq,
+           done_now.irq - done_now.response,
+           done_now.response,
+           DoneCycle + DoneIrqLag
+           ));
+    end
+
+    // reads from the job's last AW on
+    foreach (done_reads[i]) begin
+      if (done_reads[i].access <= done_now.request) continue;
+      found = -1;
+      foreach (done_registers[j]) if (done_registers[j].address == done_reads[i].address) found = j;
+      if (found < 0) continue;
+      done_now.checked++;
+      value = done_reads[i].data & done_registers[found].mask;
+      if (done_reads[i].address == done_now.pinned &&
+          (done_reads[i].setup == done_now.response + 64'(done_now.offset) ||
+           done_reads[i].setup == done_now.response + 64'(done_now.offset) + 2)) begin
+        done_now.pinned_reads++;
+      end
+
+      if (done_reads[i].access <= completion) begin
+        if (value != done_registers[found].old_value) begin
+          fail($sformatf(
+               "%s: %03h read %08h in access cycle %0d, %0d after the last response, expected %08h before the completion",
+               where,
+               done_reads[i].address,
+               value,
+               done_reads[i].access,
+               done_reads[i].access - done_now.response,
+               done_registers[found].old_value
+               ));
+        end
+      end else if (done_reads[i].setup > completion) begin
+        if (value != done_registers[found].new_value) begin
+          fail($sformatf(
+               "%s: %03h read %08h with setup cycle %0d, %0d after the last response, expected %08h after the completion",
+               where,
+               done_reads[i].address,
+               value,
+               done_reads[i].setup,
+               done_reads[i].setup - done_now.response,
+               done_registers[found].new_value
+               ));
+        end
+      end else begin
+        // reads set up in the completion cycle must all show the same side
+        kind = value == done_registers[found].old_value ? StraddleBefore :
+            value == done_registers[found].new_value ? StraddleAfter : StraddleNone;
+        if (kind == StraddleNone) begin
+          fail($sformatf("%s: %03h read %08h in the completion cycle, expected %08h or %08h", where,
+                         done_reads[i].address, value, done_registers[found].old_value,
+                         done_registers[found].new_value));
+        end else if (done_straddle == StraddleNone) begin
+          done_straddle = kind;
+          done_straddle_first = $sformatf("%03h in done watch %0d", done_reads[i].address,
+                                          done_watches.size());
+        end else if (kind != done_straddle) begin
+          fail($sformatf(
+               "%s: %03h read with its setup in the completion cycle shows the registers %s the completion, %s showed them %s it",
+               where,
+               done_reads[i].address,
+               straddle_name(kind),
+               done_straddle_first,
+               straddle_name(done_straddle)
+               ));
+        end
+        done_now.straddle = kind;
+      end
+    end
+    if (done_now.pinned_reads != 2) begin
+      fail($sformatf("%s: %0d of the two reads of %03h placed after the last response were made",
+                     where, done_now.pinned_reads, done_now.pinned));
+    end
+    done_watches.push_back(done_now);
+  endfunction
+
+  // one read with its setup phase in the cycle after the pixel source's last beat is taken
+  task automatic read_after_last_beat(logic [APB_ADDR_W-1:0] address,
+                                      logic [APB_DATA_W-1:0] expected, logic [APB_DATA_W-1:0] mask,
+                                      longint unsigned timeout);
+    logic [APB_DATA_W-1:0] data;
+    longint unsigned start;
+    longint unsigned beat;
+    bit ok;
+
+    if (!u_source.busy()) begin
+      fail("read after the last beat: the pixel source has nothing to send");
+      return;
+    end
+    start = cycle;
+    beat  = 0;
+    while (beat == 0 && cycle - start < timeout) begin
+      @(negedge clk);
+      if (s_axis_tvalid && s_axis_tready && u_source.presenting && u_source.beats_left() == 1) begin
+        beat = cycle;
+      end
+    end
+    if (beat == 0) begin
+      fail($sformatf("read after the last beat: the last beat was not taken within %0d cycles",
+                     timeout));
+      return;
+    end
+
+    apb_read(address, data, ok);
+    last_beat_reads.push_back('{beat: beat, setup: apb_setup, data: data});
+    if (apb_setup != beat + 1) begin
+      fail($sformatf("read after the last beat in cycle %0d had its setup in cycle %0d", beat,
+                     apb_setup));
+    end
+    if (ok && (data & mask) != expected) begin
+      fail($sformatf(
+           "%03h read %08h with its setup in the cycle after the last beat in cycle %0d, expected %08h under mask %08h",
+           address,
+           data,
+           beat,
+           expected,
+           mask
+           ));
+    end
+  endtask
+
   // a stray response must be counted by the block exactly once.
   task automatic check_strays();
     logic [APB_DATA_W-1:0] data;
@@ -1547,6 +1864,25 @@ module tb_top;
       $fwrite(fd, "%s_offered %0d\n", prefix, ready_watches[i].offered);
       $fwrite(fd, "%s_low %0d\n", prefix, ready_watches[i].low);
       $fwrite(fd, "%s_first_low %0d\n", prefix, ready_watches[i].first_low);
+    end
+    foreach (done_watches[i]) begin
+      prefix = $sformatf("done_%0d", i);
+      $fwrite(fd, "%s_pinned %0d\n", prefix, done_watches[i].pinned);
+      $fwrite(fd, "%s_offset %0d\n", prefix, done_watches[i].offset);
+      $fwrite(fd, "%s_response %0d\n", prefix, done_watches[i].response);
+      $fwrite(fd, "%s_irq %0d\n", prefix, done_watches[i].irq);
+      $fwrite(fd, "%s_irq_after %0d\n", prefix,
+              longint'(done_watches[i].irq) - longint'(done_watches[i].response));
+      $fwrite(fd, "%s_reads %0d\n", prefix, done_watches[i].checked);
+      $fwrite(fd, "%s_pinned_reads %0d\n", prefix, done_watches[i].pinned_reads);
+      $fwrite(fd, "%s_straddle %s\n", prefix, straddle_name(done_watches[i].straddle));
+    end
+    foreach (last_beat_reads[i]) begin
+      prefix = $sformatf("last_beat_%0d", i);
+      $fwrite(fd, "%s_beat %0d\n", prefix, last_beat_reads[i].beat);
+      $fwrite(fd, "%s_setup_after %0d\n", prefix,
+              longint'(last_beat_reads[i].setup) - longint'(last_beat_reads[i].beat));
+      $fwrite(fd, "%s_data %0d\n", prefix, last_beat_reads[i].data);
     end
     foreach (resets[i]) begin
       $fwrite(fd, "reset_%0d_start %0d\n", i, resets[i].start);

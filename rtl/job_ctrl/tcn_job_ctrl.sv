@@ -64,7 +64,6 @@ module tcn_job_ctrl
   logic                                        merge_busy;
   logic                                        halted;
   logic                                        draining;
-  logic                                        job_done;
   logic        [   JOB_ID_W-1:0]               job_done_id;
   logic                                        job_done_frame_error;
   logic                                        job_done_sequence_error;
@@ -111,7 +110,8 @@ module tcn_job_ctrl
       .merge_busy_i             (merge_busy),
       .halted_i                 (halted),
       .draining_i               (draining),
-      .job_done_i               (job_done),
+      .ow_jc_done_i             (ow_jc_done_i),
+      .in_jc_last_i             (in_jc_last_i),
       .job_done_id_i            (job_done_id),
       .job_done_frame_error_i   (job_done_frame_error),
       .job_done_sequence_error_i(job_done_sequence_error),
@@ -177,7 +177,6 @@ module tcn_job_ctrl
       .merge_busy_o             (merge_busy),
       .halted_o                 (halted),
       .draining_o               (draining),
-      .job_done_o               (job_done),
       .job_done_id_o            (job_done_id),
       .job_done_frame_error_o   (job_done_frame_error),
       .job_done_sequence_error_o(job_done_sequence_error),

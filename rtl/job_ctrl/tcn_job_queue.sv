@@ -46,7 +46,6 @@ module tcn_job_queue
     output logic                                 merge_busy_o,
     output logic                                 halted_o,
     output logic                                 draining_o,
-    output logic                                 job_done_o,
     output logic [   JOB_ID_W-1:0]               job_done_id_o,
     output logic                                 job_done_frame_error_o,
     output logic                                 job_done_sequence_error_o,
@@ -365,33 +364,16 @@ module tcn_job_queue
   assign halt_done_o    = flush_q;
   assign halt_error_o   = halt_error_q;
 
-  // completions reach the registers a cycle late, so that no input of the queue drives them
-  logic                job_done_event_q;
-  logic [JOB_ID_W-1:0] job_done_id_q;
-  logic                job_done_frame_error_q;
-  logic                job_done_sequence_error_q;
+  // the registers form the completion from the writer's done and the busy and halted flops, so
+  // that no input of the queue drives them. the ingest completion goes a cycle late.
   logic                ingest_done_event_q;
   logic [JOB_ID_W-1:0] ingest_done_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_done_event_q    <= 1'b0;
       ingest_done_event_q <= 1'b0;
     end else begin
-      job_done_event_q    <= job_complete;
       ingest_done_event_q <= ingest_complete;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_done_id_q             <= '0;
-      job_done_frame_error_q    <= 1'b0;
-      job_done_sequence_error_q <= 1'b0;
-    end else if (job_complete) begin
-      job_done_id_q             <= merge_job_q.desc.job_id;
-      job_done_frame_error_q    <= frame_error_q[head_q];
-      job_done_sequence_error_q <= sequence_error_q[head_q];
     end
   end
 
@@ -403,10 +385,9 @@ module tcn_job_queue
     end
   end
 
-  assign job_done_o                = job_done_event_q;
-  assign job_done_id_o             = job_done_id_q;
-  assign job_done_frame_error_o    = job_done_frame_error_q;
-  assign job_done_sequence_error_o = job_done_sequence_error_q;
+  assign job_done_id_o             = merge_job_q.desc.job_id;
+  assign job_done_frame_error_o    = frame_error_q[head_q];
+  assign job_done_sequence_error_o = sequence_error_q[head_q];
   assign ingest_done_o             = ingest_done_event_q;
   assign ingest_done_id_o          = ingest_done_id_q;
 

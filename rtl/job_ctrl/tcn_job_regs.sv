@@ -31,7 +31,8 @@ module tcn_job_regs
     input  logic                          merge_busy_i,
     input  logic                          halted_i,
     input  logic                          draining_i,
-    input  logic                          job_done_i,
+    input  logic                          ow_jc_done_i,
+    input  logic                          in_jc_last_i,
     input  logic           [JOB_ID_W-1:0] job_done_id_i,
     input  logic                          job_done_frame_error_i,
     input  logic                          job_done_sequence_error_i,
@@ -166,6 +167,7 @@ module tcn_job_regs
   logic         [      IrqW-1:0] irq_clear;
   logic                          irq_q;
   logic                          halt_start;
+  logic                          job_done;
   logic                          push_result_valid;
   logic         [           3:0] push_result_code;
   logic         [           3:0] push_result_q;
@@ -311,7 +313,7 @@ module tcn_job_regs
         RegCtrl:            read_data = '0;
         RegStatus: begin
           read_data[2:0] = queue_count_i;
-          read_data[4]   = ingest_busy_i;
+          read_data[4]   = ingest_busy_i && !in_jc_last_i;
           read_data[5]   = merge_busy_i;
           read_data[6]   = halted_i;
           read_data[7]   = draining_i;
@@ -481,7 +483,7 @@ module tcn_job_regs
   // interrupt causes
   always_comb begin
     irq_set                   = '0;
-    irq_set[IrqJobDone]       = job_done_i;
+    irq_set[IrqJobDone]       = job_done;
     irq_set[IrqIngestDone]    = ingest_done_i;
     irq_set[IrqFrameError]    = in_events_i.frame_error;
     irq_set[IrqSequenceError] = in_events_i.sequence_error;
@@ -530,6 +532,9 @@ module tcn_job_regs
   // flops and inputs, so that the access completes without a path through the queue.
   assign halt_start = !halted_i && (read_error_valid_i || write_error_valid_i || abort_request_o);
 
+  // the queue completes its merging job in the same cycle
+  assign job_done = ow_jc_done_i && merge_busy_i && !halted_i;
+
   always_comb begin
     push_result_code = check_code_i;
     if (queue_count_i == QueueFull) begin
@@ -550,7 +555,7 @@ module tcn_job_regs
   end
 
   // counters, completion records and the captured error, clocked only on their events
-  assign record_event = job_done_i || ingest_done_i || in_events_i.frame_dropped
+  assign record_event = job_done || ingest_done_i || in_events_i.frame_dropped
                         || in_events_i.sequence_error || in_events_i.frame_error
                         || read_error_valid_i || write_error_valid_i
                         || read_proto_error_i || write_proto_error_i || error_clear;
@@ -569,7 +574,7 @@ module tcn_job_regs
       seq_errors_q     <= '0;
       frame_errors_q   <= '0;
     end else begin
-      if (job_done_i) begin
+      if (job_done) begin
         jobs_done_q <= jobs_done_q + 1'b1;
       end
       if (in_events_i.frame_dropped) begin
@@ -604,7 +609,7 @@ module tcn_job_regs
       last_done_id_q             <= '0;
       last_done_frame_error_q    <= 1'b0;
       last_done_sequence_error_q <= 1'b0;
-    end else if (job_done_i) begin
+    end else if (job_done) begin
       last_done_id_q             <= job_done_id_i;
       last_done_frame_error_q    <= job_done_frame_error_i;
       last_done_sequence_error_q <= job_done_sequence_error_i;
