@@ -84,7 +84,10 @@ export TNS_END_PERCENT  ?= 100
 
 # Hold is repaired on the WC netlist and came out 3 to 8 ps short at the BC corner on outputs
 # that must hold for the neighbour's minimum input delay, so it is repaired with a margin.
-export HOLD_SLACK_MARGIN ?= 20
+# The job controller's glue drives about 2,000 staging bits to the queue and came out 0.5 ps
+# short at BC after detailed routing with 20 ps, so it takes 40.
+HOLD_SLACK_MARGIN_tcn_job_ctrl_glue = 40
+export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(PART)),20)
 
 # hold repair after CTS and after global routing
 export PRE_CTS_TCL          = $(TCN_ROOT)/syn/cts_pre.tcl
