@@ -6,9 +6,9 @@ Synthesis size
 
 ``make synth`` synthesizes and times both blocks (``make synth-hdr`` and
 ``make synth-ltm``), and it fails when the worst setup slack of either is
-below 0 ps. For the merge engine it gives 456,917 standard cells after
-buffering, 62,813 of them flops and clock-gate cells, and 201 RAM macros,
-224,822 um2 in all, with a worst setup slack of +221.2 ps. The flat netlist
+below 0 ps. For the merge engine it gives 457,879 standard cells after
+buffering, 62,794 of them flops and clock-gate cells, and 201 RAM macros,
+224,947 um2 in all, with a worst setup slack of +374.7 ps. The flat netlist
 keeps the unit in the names of flops and macros only, so logic cells are
 counted for the whole block.
 
@@ -25,7 +25,7 @@ counted for the whole block.
      - 39
      - 53,878.3
    * - tcn_job_ctrl
-     - 14,291
+     - 14,272
      - 0
      - 0.0
    * - tcn_tile_fetch
@@ -53,14 +53,13 @@ counted for the whole block.
      - 0
      - 0.0
    * - total
-     - 62,813
+     - 62,794
      - 201
      - 163,814.5
 
-The tone-mapping engine gives 399,765 standard cells, 343,937 of them
-logic cells, and 109 RAM macros, 100,286 um2 in all, with a worst setup slack
-of +513.3 ps. That run was made before the last changes to the pyramid's
-level enables and the read master's shared readies.
+The tone-mapping engine gives 399,069 standard cells, 343,236 of them
+logic cells, and 109 RAM macros, 100,147 um2 in all, with a worst setup slack
+of +523.1 ps.
 
 Power
 -----
@@ -465,18 +464,70 @@ the peak of its largest step.
      - Time (h:mm)
      - Memory (GB)
    * - tcn_hdr_top_glue
-     - 222
+     - 223
      - 0
      - 18
      - 5.7%
-     - 170.1
-     - 362.6
-     - 63.9
-     - 30.5
+     - 175.7
+     - 367.2
+     - 62.9
+     - 30.1
      - 0
      - 0.01
-     - 0:10
+     - 0:01
      - 0.9
+   * - tcn_ingress_glue
+     - 16,096
+     - 0
+     - 2,028
+     - 16.2%
+     - 122.6
+     - 718.9
+     - 84.4
+     - 10.3
+     - 0
+     - 4.16
+     - 0:35
+     - 8.0
+   * - tcn_me_search
+     - 21,661
+     - 14
+     - 6,007
+     - 46.2%
+     - 557.2
+     - 918.0
+     - 66.4
+     - 17.0
+     - 0
+     - 10.91
+     - 0:57
+     - 7.5
+   * - tcn_me_sched
+     - 9,970
+     - 6
+     - 2,925
+     - 47.3%
+     - 38.1
+     - 691.9
+     - 65.1
+     - 12.0
+     - 0
+     - 3.55
+     - 0:17
+     - 3.8
+   * - tcn_job_ctrl_glue
+     - 25,299
+     - 0
+     - 3,052
+     - 62.2%
+     - 65.6
+     - 739.1
+     - 86.6
+     - 20.6
+     - 0
+     - 0.61
+     - 0:48
+     - 6.5
    * - tcn_ltm_top_glue
      - 7
      - 0
@@ -491,31 +542,33 @@ the peak of its largest step.
      - 0:19
      - 0.9
 
-These are the only parts laid out to the end from the RTL and the flow
-settings of this release, each with ``make pnr PART=<part>`` and
-``PNR_CORES=1`` beside other runs. Both meet setup and hold at both corners
-with no DRC violation.
+These are the parts laid out to the end from the RTL and the flow settings
+of this release, each with ``make pnr PART=<part>`` and two cores beside
+other runs (one for ``tcn_hdr_top_glue``). Each meets setup and hold at
+both corners with every net routed and no DRC violation.
+``tcn_me_sched`` was stopped in detailed routing to free memory and resumed
+there, and ``tcn_job_ctrl_glue`` was resumed at the clock tree step with its
+larger hold margin, so their times cover the last run only.
+``tcn_job_queue`` (about 52,000 cells, run with four cores) passed the clock
+tree step and global routing and was killed in detailed routing at 17.8 GB
+when the build machine ran out of memory beside other runs, so it has
+no result on this RTL.
 
-Six more parts ran past the clock tree step and were stopped in detailed
-routing, so they have no result. ``tcn_me_search``, ``tcn_dn_window`` and
-``tcn_merge_drain`` were killed when the machine ran out of memory, with up
-to six layout runs and the simulation builds on it, ``tcn_ingress_defect``
-was stopped to free memory, and ``tcn_job_ctrl_glue`` was stopped because
-its RTL changed after it started. ``tcn_out_write_glue`` stopped when the
-build machine's disk filled. After the clock tree step their worst
-setup slack at WC was 659.6 ps, 742.6 ps, 474.7 ps, 4.6 ps, 73.3 ps and
-170.2 ps,
-with hold repaired. ``tcn_merge_weight``, whose RTL did not change,
-was laid out before the hold buffers were allowed and met setup and hold at
-both corners with no DRC violation (setup 46.1 ps at WC and 697.3 ps at BC,
-hold 79.3 ps and 20.7 ps), but its report predates the count of unrouted
-nets, so it is not counted here.
+Four more parts (``tcn_out_write_glue``, ``tcn_merge_drain``,
+``tcn_dn_window`` and ``tcn_ingress_defect``), whose RTL is that of this
+release, had positive setup slack after the clock tree step (170.2 ps,
+474.7 ps, 742.6 ps and 4.6 ps at WC, with hold repaired) but were stopped
+in detailed routing when the machine ran out of memory or disk, so they have
+no result. ``tcn_merge_weight`` was laid out before the hold buffers were
+allowed and met setup and hold at both corners with no DRC violation (setup
+46.1 ps at WC and 697.3 ps at BC, hold 79.3 ps and 20.7 ps), but its report
+predates the count of unrouted nets, so it is not counted here.
 
 Every other part, including the other 15 parts of the tone-mapping engine,
 has not been laid out since the changes that removed the paths across parts,
 and a full ``make pnr`` has not been run, so its time is not known. By the
 rates above it is about a day on the build machine at two runs at a time.
-``tcn_job_queue`` (about 52,000 cells) runs alone.
+``tcn_job_queue`` runs alone.
 
 
 Gate-level simulation

@@ -18,17 +18,19 @@ Features not complete
        tone-mapping engine in 16, the submodules of the units, the own logic
        of each unit top and the own logic of each block top, because every
        unit is above what one run can take on the build machine. No part
-       has a combinational path from an input to an output. Only the glue
-       parts of the two block tops (``tcn_hdr_top_glue`` and
-       ``tcn_ltm_top_glue``) have been laid out to the end on the RTL of
-       this release, and both meet setup and hold at both corners (see the
-       layout results in the implementation document). Six parts of the
-       merge engine were stopped in detailed routing when the build machine
-       ran out of memory or disk. The other parts of the merge engine and
-       the other 15 parts of the tone-mapping engine have not been laid out
-       since the RTL changes that removed the paths across parts, so
-       ``make pnr`` is not shown to pass. No layout of either block as one
-       exists, and the wires between parts are timed in no run.
+       has a combinational path from an input to an output. Six parts have
+       been laid out to the end on the RTL of this release and meet setup
+       and hold at both corners with no DRC violation: the glue of both
+       block tops, of the ingress and of the job controller, and the
+       estimator's search and scheduler (see the layout results in the
+       implementation document). ``tcn_job_queue``, whose RTL changed, was
+       killed in detailed routing when the build machine ran out of memory,
+       and four more parts were stopped there earlier for the same reason
+       or a full disk. The other parts of the merge engine and the other 15
+       parts of the tone-mapping engine have not been laid out since the RTL
+       changes that removed the paths across parts, so ``make pnr`` is not
+       shown to pass. No layout of either block as one exists, and the wires
+       between parts are timed in no run.
 
 Targets missed or not measured
 ------------------------------
@@ -39,6 +41,10 @@ Targets missed or not measured
 
    * - Target
      - State
+   * - Idle gap and gate-level test
+     - ``make power`` and ``make gls`` have not been run on the RTL of this
+       release. Their figures in the README are from an earlier version of
+       the RTL.
    * - Timing at 2.60 ns on ASAP7
      - Met by both blocks before placement (see ``make synth`` in the
        README's results), with ideal clocks, no wires and data pins only,

@@ -680,10 +680,10 @@ when any instance of its module reaches it.
      - Measured
    * - Lines
      - 90%
-     - 97.7% (1373 of 1406)
+     - 97.8% (1437 of 1470)
    * - Branches
      - 90%
-     - 98.0% (1494 of 1524)
+     - 98.0% (1557 of 1588)
 
 Waived lines are listed with a reason each beside the coverage target, and
 only lines that cannot be reached by design are waived (defaults of case

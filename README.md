@@ -73,23 +73,26 @@ below. The known issues list no missing or reduced feature. The
 figures are in the tables below, each beside its target and the case or
 make target that measured it. The synthesis figures and the last CI run
 are from the RTL of this release. The power and gate-level figures are from
-the RTL before the changes that removed the paths across layout parts, and
-have not been measured again.
+an earlier version of the RTL and have not been measured on this release.
 
 Not met or not run in this release, each with its entry in the known
 issues:
 
+- Power and gate-level simulation: `make power` and `make gls` have not
+  been run on the RTL of this release, so their figures are not this
+  release's.
+
 - Layout and timing after routing: the merge engine is laid out in 28
   parts and the tone-mapping engine in 16, and 384 MHz after routing is
   not shown for either. No part has a path from an input to an output,
-  which the port budgets give no time. Only the glue parts of the two
-  block tops (`tcn_hdr_top_glue` and `tcn_ltm_top_glue`) have been laid
-  out to the end on the RTL of this release, and both meet setup and hold
-  at both corners with no DRC violation. Six parts of the merge engine
-  were stopped in detailed routing when the build machine ran out of
-  memory or disk. The other parts have not been laid out since the changes
-  that removed the paths across parts, and `make pnr` has not been run in
-  full.
+  which the port budgets give no time. Six parts are laid out to the end
+  on the RTL of this release and meet setup and hold at both corners with
+  no DRC violation (the glue of both block tops, of the ingress and of the
+  job controller, and the estimator's search and scheduler).
+  `tcn_job_queue`, whose RTL changed, was killed in detailed routing when
+  the build machine ran out of memory. The other parts have not been laid
+  out since the changes that removed the paths across parts, and
+  `make pnr` has not been run in full.
 - AXI bytes: the eight-frame job of `align_independent8`, whose 256x256
   blocks each move on their own, moves 1.141 of the ideal bytes against at
   most 1.12.
@@ -160,12 +163,11 @@ must finish within 45 minutes on 8 cores and 75 minutes on 2. Given together,
 testbenches run from their coverage builds, and `make test` prints its
 summary from the same runs. Builds go through ccache, which CI keeps in
 `build/ccache`, so a mutant tree recompiles little more than its changed
-module. Its last run on a clean clone of this code, on eight cores beside
-layout runs, passed `make lint`, `make elab`, `make formal`, `make coverage`
-and every test, and failed `make mutants`, because the build machine's disk
-filled during the mutant builds. The mutants have not been run again on this
-code, and the two-core time has not been measured again (37 minutes on the
-code before the changes).
+module. Its last run on a clean clone of the RTL and tests of this release,
+on eight cores beside synthesis and layout runs, passed `make lint`,
+`make elab`, `make formal`, `make coverage`, every test and `make mutants`
+in 12 minutes. The two-core time has not been measured on this release (37
+minutes on an earlier version of the RTL).
 
 ## Measured results
 
@@ -182,16 +184,16 @@ bytes per pixel, and the output and statistics written once.
 | Figure | Target | Measured | Case |
 |---|---|---|---|
 | Merge input pixels per cycle, four frames, 1024x768, alignment off | >= 1.8 | 2.662 | `throughput` |
-| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.571 | `throughput_aligned` |
+| Merge input pixels per cycle, four frames, 1024x768, aligned | >= 1.8 | 2.561 | `throughput_aligned` |
 | Merge input pixels per cycle, four frames, 1024x768, denoiser and curve on | >= 1.8 | 2.661 | `throughput_denoise_curve` |
 | Merge input pixels per cycle, two frames, 1024x768, denoiser on | >= 1.8 | 2.345 | `throughput_denoise` |
-| AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.068 (aligned), 1.051 (denoiser and curve) | `throughput`, `throughput_aligned`, `throughput_denoise_curve` |
+| AXI bytes over ideal, four frames, 1024x768 | <= 1.12 | 1.045 (off), 1.065 (aligned), 1.051 (denoiser and curve) | `throughput`, `throughput_aligned`, `throughput_denoise_curve` |
 | AXI bytes over ideal, aligned eight-frame burst | <= 1.12 | 1.067 | `align_burst8` |
 | AXI bytes over ideal, aligned 2- and 3-frame video | <= 1.12 | 1.046 | `align_video` |
 | AXI bytes over ideal, aligned 2- and 3-frame video with the curve | <= 1.12 | 1.056 | `video_curve_bytes` |
 | AXI bytes over ideal, four aligned 1024x768 frames of one level with noise of 8 DN | <= 1.12 | 1.071 | `align_flat_noise4` |
 | AXI bytes over ideal, every G2 block with three distinct seeds | <= 1.12 | 1.092 | `align_three_seeds` |
-| AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.108 | `align_independent4` |
+| AXI bytes over ideal, 1024x512 with every 256x256 block moving on its own, four frames | <= 1.12 | 1.107 | `align_independent4` |
 | AXI bytes over ideal, the same with eight frames | <= 1.12 | 1.141 (missed, see known issues) | `align_independent8` |
 | Pixels within 1 LSB of the float model | >= 99.9% | 99.975% to 100%, and 99.9226% in `accuracy_bracket16` | `accuracy_static8`, `accuracy_poisson8`, `float_bound`, `psnr`, `throughput`, `throughput_aligned`, `video_pair`, `accuracy_bracket16` |
 | Largest error against the float model | <= 4 LSB | 0.50 to 3.73 LSB, 4.069 LSB in `throughput` and 36.224 LSB in `accuracy_bracket16` (missed, see known issues) | same |
@@ -199,12 +201,12 @@ bytes per pixel, and the output and statistics written once.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL lines covered | >= 90% | 97.7% | `make coverage` |
-| RTL branches covered | >= 90% | 98.1% | `make coverage` |
+| RTL lines covered | >= 90% | 97.8% | `make coverage` |
+| RTL branches covered | >= 90% | 98.0% | `make coverage` |
 | Test plan cover points hit | all | 30 of 31, the pyramid builder's context stall waived with its reason | `make coverage` |
 | Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 32 rows, 31 drawn and 1 found outside the draws: 27 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
-| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 221.2 ps (merge engine), 513.3 ps before the last two changes to its RTL (tone-mapping engine) | `make synth` |
-| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: 2 of 44 parts run to the end on this RTL, both met; the others not laid out since the changes (see known issues) | `make pnr` |
+| Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 374.7 ps (merge engine), 523.1 ps (tone-mapping engine) | `make synth` |
+| Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: 6 of 44 parts run to the end on this RTL, all met; `tcn_job_queue` killed for memory, the others not laid out since the changes (see known issues) | `make pnr` |
 | Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs, on the RTL before the last changes | `make gls` |
 | Idle gap over active dynamic power | <= 10% | 0.42%, on the RTL before the last changes | `make power` |
 | Active dynamic power, four 128x64 two-exposure video jobs | none | 27.86 mW (0.118 mW in the gap) | `make power` |
