@@ -123,8 +123,8 @@ charge each clock edge whatever the enables. Energy per merged frame is the
 active power, dynamic and leakage, times the mean job window, and the
 3840x2160 figure scales it by the pixel count.
 
-The last run of ``make power`` gave these figures over 68,803 job cycles and
-120,000 gap cycles:
+The last run of ``make power``, on the netlist of `Synthesis size`_, gave
+these figures over 68,848 job cycles and 120,000 gap cycles:
 
 .. list-table::
    :header-rows: 1
@@ -134,26 +134,27 @@ The last run of ``make power`` gave these figures over 68,803 job cycles and
      - Job windows
      - Idle gaps
    * - Dynamic power
-     - 27.86 mW
-     - 0.118 mW
+     - 28.34 mW
+     - 0.286 mW
    * - Sequential
-     - 7.24 mW
-     - 0.116 mW
+     - 7.60 mW
+     - 0.283 mW
    * - Combinational
-     - 7.91 mW
+     - 8.00 mW
      - 0.001 mW
    * - Clock
-     - 1.30 mW
+     - 1.33 mW
      - 0.002 mW
    * - RAM macros
-     - 11.42 mW
+     - 11.41 mW
      - 0.000 mW
    * - Leakage
-     - 26.89 mW
-     - 26.94 mW
+     - 26.91 mW
+     - 26.97 mW
 
-In the gaps every unit gate and the pyramid builder's gate are closed, and
-the power left is that of the logic on the free clock:
+The gap is 1.01% of the active dynamic power. In the gaps every unit gate
+and the pyramid builder's gate are closed, and the power left is that of the
+logic on the free clock:
 
 .. list-table::
    :header-rows: 1
@@ -162,17 +163,17 @@ the power left is that of the logic on the free clock:
    * - Block
      - Gap dynamic power
    * - ``u_ingress.u_stream`` (stream parser)
-     - 0.054 mW
+     - 0.157 mW
+   * - ``u_denoise.u_bypass_px_fifo`` and ``u_denoise.u_bypass_rect_fifo``
+     - 0.052 mW
    * - ``u_job_ctrl.u_regs`` (APB decoder, interrupt)
-     - 0.023 mW
+     - 0.027 mW
    * - ``u_job_ctrl.u_queue`` (queue control)
-     - 0.019 mW
-   * - ``u_ingress`` (fork, job completion, frame list)
-     - 0.012 mW
+     - 0.026 mW
+   * - ``u_ingress`` and its frame list
+     - 0.013 mW
    * - other units (gate hold counters) and glue logic
-     - 0.010 mW
-   * - ``u_ingress.u_pyramid``
-     - 0.000 mW
+     - 0.011 mW
 
 Layout
 ------
@@ -619,24 +620,24 @@ at a time beside other work:
      - Result
    * - ``gls_merge``
      - random in flops without a reset
-     - 42 s, 4.9 GB
-     - 7 min 15 s, 1.7 GB
-     - passes in 7,675 cycles
+     - 31 s, 5.0 GB
+     - 3 min 36 s, 1.7 GB
+     - passes in 7,669 cycles
    * - ``gls_merge``
      - unknown in every flop
-     - 40 s, 4.8 GB
-     - 6 min 11 s, 1.7 GB
-     - passes in 7,674 cycles
+     - 31 s, 4.9 GB
+     - 3 min 50 s, 1.7 GB
+     - passes in 7,668 cycles
    * - ``gls_full``
      - unknown in every flop
-     - 1 min 12 s, 4.8 GB
-     - 17 min 35 s, 1.7 GB
-     - passes in 14,534 cycles
+     - 32 s, 4.9 GB
+     - 9 min 8 s, 1.7 GB
+     - passes in 14,549 cycles
    * - ``gls_full``
      - random in flops without a reset
-     - 37 s, 4.9 GB
-     - 17 min 22 s, 1.7 GB
-     - passes in 14,535 cycles
+     - 33 s, 5.0 GB
+     - 9 min 30 s, 1.7 GB
+     - passes in 14,550 cycles
 
 ::
 

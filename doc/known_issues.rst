@@ -41,10 +41,6 @@ Targets missed or not measured
 
    * - Target
      - State
-   * - Idle gap and gate-level test
-     - ``make power`` and ``make gls`` have not been run on the RTL of this
-       release. Their figures in the README are from an earlier version of
-       the RTL.
    * - Timing at 2.60 ns on ASAP7
      - Met by both blocks before placement (see ``make synth`` in the
        README's results), with ideal clocks, no wires and data pins only,

@@ -71,16 +71,11 @@ and mutant table (`dv/`), the register header (`sw/`), the synthesis,
 power, layout and gate-level flows (`syn/`, `dv/gls/`) and the documents
 below. The known issues list no missing or reduced feature. The
 figures are in the tables below, each beside its target and the case or
-make target that measured it. The synthesis figures and the last CI run
-are from the RTL of this release. The power and gate-level figures are from
-an earlier version of the RTL and have not been measured on this release.
+make target that measured it. The synthesis, power and gate-level figures
+and the last CI run are from the RTL of this release.
 
 Not met or not run in this release, each with its entry in the known
 issues:
-
-- Power and gate-level simulation: `make power` and `make gls` have not
-  been run on the RTL of this release, so their figures are not this
-  release's.
 
 - Layout and timing after routing: the merge engine is laid out in 28
   parts and the tone-mapping engine in 16, and 384 MHz after routing is
@@ -207,11 +202,11 @@ bytes per pixel, and the output and statistics written once.
 | Mutants killed or proved equivalent, at most 2 waived | 30 drawn | 32 rows, 31 drawn and 1 found outside the draws: 27 killed, 2 proved by eqy, 1 proved from reset by SymbiYosys, 2 waived | `make mutants` |
 | Worst setup slack at 2.60 ns, slow corner, before placement, high-fanout nets buffered | >= 0 ps | 374.7 ps (merge engine), 523.1 ps (tone-mapping engine) | `make synth` |
 | Worst setup and hold slack at 2.60 ns, WC and BC, after routing | >= 0 ps | not shown: 6 of 44 parts run to the end on this RTL, all met; `tcn_job_queue` killed for memory, the others not laid out since the changes (see known issues) | `make pnr` |
-| Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs, on the RTL before the last changes | `make gls` |
-| Idle gap over active dynamic power | <= 10% | 0.42%, on the RTL before the last changes | `make power` |
-| Active dynamic power, four 128x64 two-exposure video jobs | none | 27.86 mW (0.118 mW in the gap) | `make power` |
-| Energy per merged 128x64 frame, dynamic and leakage | none | 2.45 uJ (1.25 uJ dynamic) | `make power` |
-| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.48 mJ (1.26 mJ dynamic) | `make power` |
+| Gate-level simulation of the netlist, two cases, random and unknown start | pass | pass in all four runs | `make gls` |
+| Idle gap over active dynamic power | <= 10% | 1.01% | `make power` |
+| Active dynamic power, four 128x64 two-exposure video jobs | none | 28.34 mW (0.286 mW in the gap) | `make power` |
+| Energy per merged 128x64 frame, dynamic and leakage | none | 2.47 uJ (1.27 uJ dynamic) | `make power` |
+| Energy per merged two-exposure 3840x2160 frame, scaled by pixel count | none | 2.50 mJ (1.28 mJ dynamic) | `make power` |
 
 The synthesis and power figures are from before placement, with ideal
 clocks. `make synth` times the netlist after `repair_design` has buffered
